@@ -1,0 +1,778 @@
+Bloemhof-LBIST interface specification
+======================================
+
+Bloemhof-LBIST tests one scan partition at a time per run while the other
+partitions keep running. This document specifies everything you can see at
+the ports and in the register map, fully enough to build a reference model
+and tests without reading the RTL. Where two requests can meet on one address
+or resource, the outcome is given, or the order is stated to be free.
+
+Builds
+------
+
+One parameterized RTL serves both builds. A build is selected by its file
+list (``rtl/blh_lbist_large.f`` or ``rtl/blh_lbist_small.f``), which compiles
+its own ``blh_build_pkg``.
+
+================================== ============= ============
+Parameter                          Large         Small
+================================== ============= ============
+Partitions ``P`` (NUM_PARTITIONS)  16            4
+Chains per partition ``C``         256           64
+Maximum chain length               128           64
+Clock domains per partition ``D``  4             2
+ATE channels each way              32            8
+ATE channel groups ``G`` (8 each)  4             1
+Fabric stages each way             2             1
+Test-point enables                 8             8
+Intervals per run                  1 to 16       1 to 16
+Patterns per interval              1 to 4,096    1 to 4,096
+PRPG and MISR width                64            64
+================================== ============= ============
+
+Clocks and resets
+-----------------
+
+``clk`` runs everything except the TAP. ``tck`` runs the TAP controller and
+the TCK half of the register-access handshake, and may stop between accesses.
+Every tested domain of a partition is a 1:1, 1:2 or 1:4 synchronous
+derivative of ``clk``.
+
+``phase_ref`` is high for one ``clk`` cycle in every four, in the cycle that
+ends at a rising edge common to every derived clock. Call such a cycle a
+reference cycle. A 1:r domain has a rising edge at the end of every cycle
+``t`` with ``(t - t_ref) mod r = 0``, where ``t_ref`` is any reference cycle.
+
+======== =============================================================
+Reset    Effect
+======== =============================================================
+por_n    Resets the whole block, including the partition guard. All
+         partition outputs take mission values while it is low. The
+         integration rule is that ``por_n`` also resets every partition
+         for as long as it is asserted, so no partition leaves a power-on
+         reset holding scan state.
+rst_n    Warm reset of everything in the ``clk`` domain except the
+         partition guard. See `Warm reset`_.
+trst_n   Resets the TAP controller and the TCK half of the handshake
+         only. See `TAP`_.
+======== =============================================================
+
+Warm reset
+~~~~~~~~~~
+
+``rst_n`` may fall at any time relative to ``clk``, and ``clk`` must keep
+running while it is low. Its assertion is synchronized to ``clk`` (two
+cycles). The guard then freezes every partition-facing output, and two cycles
+later the internal warm reset asserts. On release, the internal reset lifts
+two to three cycles after ``rst_n`` rises and the guard unfreezes four cycles
+after that. During the whole frozen period:
+
+* a partition that is not out of service keeps its mission values,
+* an out-of-service partition keeps ``clamp``, ``reset_req``,
+  ``quiesce_req``, ``scan_en`` and ``tp_en`` at their frozen values and has
+  every ``cg_en`` bit forced to 0, so no domain clock runs on scan state,
+* ``PREADY`` is low for any APB access, the TAP reports core-in-reset, and
+  ``sm_done``, ``sm_fault_valid``, ``irq`` and every ``ate_*_valid`` and
+  ``ate_in_ready`` are 0.
+
+After release, the partition sequencer of every out-of-service partition
+starts in recovery. Recovery never raises a request whose acknowledge is
+high. It resumes from the frozen values and completes the exit of a normal
+run: ``scan_en`` and ``tp_en`` low, ``reset_req`` high (once ``reset_done``
+is low), ``cg_en`` all ones, wait for ``reset_done`` high, ``reset_req`` low,
+wait for ``reset_done`` low, ``clamp`` low, ``quiesce_req`` low, wait for
+``quiesce_ack`` low. Every wait has its timeout (see `Timeouts`_). Recovery
+ends with ``sm_done`` and result RECOVERED and a fault report, because the
+run it ended has no requester left. A partition whose faulted flag was set
+before the warm reset stays faulted. While a partition is recovering or
+faulted, no run is admitted to it. Every other register, the scheduler state
+and the fail log return to their reset values.
+
+Ports
+-----
+
+All ports except the TAP are synchronous to ``clk``. Arrays are indexed
+``[partition]``, ``[group]``, ``[chain]`` or ``[domain]``.
+
+Clocks, resets and APB
+~~~~~~~~~~~~~~~~~~~~~~
+
+============== ===== ======== =================================================
+Port           Dir   Width    Meaning
+============== ===== ======== =================================================
+clk            in    1        Subsystem clock, 600 MHz
+por_n          in    1        Power-on reset, active low, asynchronous
+rst_n          in    1        Warm reset, active low, asynchronous
+phase_ref      in    1        Reference cycle marker
+PSEL           in    1        APB4 select
+PENABLE        in    1        APB4 enable
+PWRITE         in    1        APB4 write
+PADDR          in    16       Byte address, bits 1:0 ignored
+PWDATA         in    32       Write data
+PSTRB          in    4        Write strobes
+PPROT          in    3        Protection, ignored
+PRDATA         out   32       Read data
+PREADY         out   1        Transfer complete
+PSLVERR        out   1        Transfer error, valid with PREADY
+============== ===== ======== =================================================
+
+TAP and safety manager
+~~~~~~~~~~~~~~~~~~~~~~
+
+=================== ===== ======== ===========================================
+Port                Dir   Width    Meaning
+=================== ===== ======== ===========================================
+tck                 in    1        Test clock, 50 MHz
+tms                 in    1        Test mode select
+tdi                 in    1        Test data in
+tdo                 out   1        Test data out, changes on falling tck
+tdo_en              out   1        High in Shift-DR and Shift-IR
+trst_n              in    1        Test reset, active low, asynchronous
+sm_test_req         in    P        Test request, one bit per partition
+sm_abort            in    P        Abort, one bit per partition
+sm_done             out   P        Run ended, one-cycle pulse
+sm_result           out   P x 4    Result code, valid with ``sm_done``
+sm_fault_valid      out   1        Fault report valid
+sm_fault_ready      in    1        Fault report taken
+sm_fault_partition  out   log2 P   Partition of the report
+sm_fault_code       out   4        Result code of the report
+sm_fault_interval   out   4        Lowest failing interval, 0 otherwise
+irq                 out   1        Interrupt, level
+=================== ===== ======== ===========================================
+
+ATE
+~~~
+
+=============== ===== ======== ===============================================
+Port            Dir   Width    Meaning
+=============== ===== ======== ===============================================
+ate_in_valid    in    G        Input beat valid, per group
+ate_in_ready    out   G        Input beat accepted, per group
+ate_in_data     in    G x 8    Channel data, per group
+ate_out_valid   out   G        Output beat valid, per group
+ate_out_ready   in    G        Output beat accepted, per group
+ate_out_data    out   G x 8    Channel data, per group
+=============== ===== ======== ===============================================
+
+A beat transfers in a cycle in which valid and ready are both high. An output
+beat, once valid, holds its data until it transfers. Input and output groups
+transfer independently of each other.
+
+Partitions
+~~~~~~~~~~
+
+================= ===== ======== ===============================================
+Port              Dir   Width    Meaning
+================= ===== ======== ===============================================
+part_scan_in      out   P x C    Scan input, one bit per chain
+part_scan_out     in    P x C    Scan output, one bit per chain
+part_scan_en      out   P        Scan enable
+part_tp_en        out   P x 8    Test-point enables
+part_cg_en        out   P x D    Clock-gate enable, per domain
+part_clamp        out   P        Isolation clamp
+part_reset_req    out   P        Reset request
+part_reset_done   in    P        Reset done
+part_quiesce_req  out   P        Quiesce request
+part_quiesce_ack  in    P        Quiesce acknowledge
+================= ===== ======== ===============================================
+
+``part_reset_done`` and ``part_quiesce_ack`` come from partition logic with
+its own reset sequencing and may change at any time. They pass two-flop
+synchronizers, so the block sees them two to three cycles late.
+
+Mission values and handshakes
+-----------------------------
+
+The mission values are ``scan_en`` = 0, ``tp_en`` = 0, ``cg_en`` = all ones,
+``clamp`` = 0, ``reset_req`` = 0 and ``quiesce_req`` = 0, and ``scan_in`` =
+0. A partition is out of service from the cycle its sequencer sees
+``quiesce_ack`` high until its ``quiesce_req`` falls at release. A partition
+that is not out of service sees exactly the mission values in every cycle.
+The only exception is ``quiesce_req`` itself, which rises at the start of a
+run before the partition is out of service and falls again on a quiesce
+timeout or an early abort.
+
+Quiesce and reset are four-phase handshakes. A request rises only while its
+acknowledge is low, and falls only after its acknowledge has risen, except
+when a timeout or an early abort withdraws it. For reset, the partition
+raises ``reset_done`` once reset has taken effect in every domain, the block
+lowers ``reset_req``, and the partition lowers ``reset_done`` once it is out
+of reset. The partition must keep every domain in reset while ``reset_req``
+is high.
+
+Clock pulses
+~~~~~~~~~~~~
+
+A pulse of a 1:r domain is an enable window, ``cg_en`` high for exactly r
+consecutive cycles that end at a rising edge of that domain, and the domain's
+flops take one edge at the end of the window. For a 1:1 domain a pulse is a
+single cycle of ``cg_en`` high. Outside mission mode, ``cg_en`` of a 1:r
+domain changes only after a cycle that ends at a rising edge of that domain,
+so a window is never cut short or stretched. The testbench clock gate passes a
+domain edge when ``cg_en`` was high in the last cycle before it. The cycle of
+a pulse means the last cycle of its window.
+
+A run
+-----
+
+1. A request is taken from ``sm_test_req``, from a software command, or from
+   the periodic timer. Requests for one partition merge into one pending bit
+   with source flags. A request that arrives while that partition's run is in
+   progress stays pending and starts a new run afterwards. ``sm_test_req`` is
+   sampled every cycle, so holding it high requests again as soon as the
+   pending bit clears.
+2. The scheduler admits the highest-priority pending partition that fits the
+   budget (see `Scheduler`_).
+3. The snapshot copies the partition's run configuration and interval table
+   and checks them (see `Snapshot`_). A CRC or configuration error ends the
+   run, and the partition is never touched.
+4. The partition sequencer raises ``quiesce_req``, waits for ``quiesce_ack``,
+   raises ``clamp``, drops every ``cg_en``, raises ``scan_en`` and sets
+   ``tp_en`` to interval 0's value.
+5. The pattern sequencer runs every interval. Each pattern is a load, which
+   also unloads the previous response, and a capture window. After the last
+   capture an unload-only pass (the flush) takes the final response.
+6. The sequencer drops ``scan_en`` and ``tp_en``, raises ``reset_req`` while
+   every ``cg_en`` is still 0, then restores ``cg_en`` to all ones, waits for
+   ``reset_done`` high, drops ``reset_req``, waits for ``reset_done`` low,
+   drops ``clamp``, drops ``quiesce_req``, waits for ``quiesce_ack`` low and
+   reports done.
+
+The cost of the run is counted against the budget from admission until done,
+except while it is held and stopped.
+
+Shift and capture timing
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+All timing below is at the partition ports. The divider ``S`` (1 to 8) sets
+one shift pulse every ``S`` cycles. ``S`` must be a multiple of the largest
+ratio among the partition's domains. During shift, every domain takes a pulse
+at every shift pulse, and every shift pulse cycle ends at a rising edge of
+every domain. ``scan_in`` is stable in the cycle of each shift pulse.
+
+The capture window between two loads runs as follows, with ``t0`` the cycle
+of the last shift pulse of a load:
+
+* ``scan_en`` is 0 from cycle ``t0 + 1``.
+* ``dead_pre`` (0 to 15) cycles follow with ``scan_en`` = 0 and no pulse, so
+  the window starts in cycle ``w = t0 + dead_pre + 1``.
+* Domain ``d`` takes ``pulses[d]`` (0 to 4) consecutive pulses of its own
+  clock. Its first pulse is in the first cycle at or after ``w +
+  stagger[d]`` that ends at one of its rising edges. Pulse trains of
+  different domains may overlap.
+* With ``tc`` the cycle of the last capture pulse of any domain (``tc = w -
+  1`` if no domain pulses), ``scan_en`` is 1 from cycle ``tc + 1``, and
+  ``dead_post`` cycles follow with ``scan_en`` = 1 and no pulse.
+* The first shift pulse of the next load is in the first cycle at or after
+  ``tc + dead_post + 1`` that ends at a rising edge of every domain.
+
+One pulse in a domain is a stuck-at capture, and two are launch and capture.
+The per-pattern overhead is the number of cycles from ``t0`` to the first
+shift pulse of the next load, minus ``S``. With ``S`` = 2, every domain at
+1:1 taking two pulses, ``dead_pre`` = ``dead_post`` = 1 and the default
+stagger, the overhead is at most 8 cycles in both builds. Interval
+boundaries add no cycles when the next table entry has arrived.
+
+Pattern generation
+------------------
+
+Each slice has a 64-bit ring generator ``R`` and a 64-bit hold register
+``H``. A step is one advance of the generator. Steps are counted from the
+last reseed, and the ``j``-th load shift (from 0) of pattern ``p`` (from 0)
+of an interval with chain length ``L`` uses step ``i = p * L + j + 1``.
+
+Ring generator
+~~~~~~~~~~~~~~
+
+``ring_step(R)`` rotates ``R`` up by one bit (bit 63 to bit 0) and then XORs
+bit ``src`` of the old state into bit ``dst`` of the new one for four taps:
+
+===== ===== ===== ===== =====
+dst   9     26    29    55
+src   3     13    13    49
+===== ===== ===== ===== =====
+
+Its characteristic polynomial is primitive. ``blh_pkg::ring_step`` is the
+same function.
+
+BIST stimulus
+~~~~~~~~~~~~~
+
+At a reseed, ``R`` and ``H`` both take the interval's seed. At step ``i``:
+
+* ``R(i) = ring_step(R(i-1))``,
+* ``H(i) = R(i)`` if the interval's ``hold_threshold`` is 0 or ``R(i)[3:0]
+  >= hold_threshold``, else ``H(i) = H(i-1)``.
+
+Chain ``c`` gets the phase-shifter bit ``PS(c) = H[t0] ^ H[t1] ^ H[t2]`` with
+``b = c div 64``, ``t0 = c mod 64``, ``t1 = (c + 21 + 2b) mod 64`` and ``t2 =
+(c + 43 + 5b) mod 64``. When the interval's ``weight_en`` is 1, the weight
+code of chain group ``c div 8`` gives the bit shifted in, with indices modulo
+``C``:
+
+====== ========== =========================================
+Code   Weight     Bit
+====== ========== =========================================
+0      1/2        PS(c)
+1      1/4        PS(c) & PS(c+1)
+2      3/4        PS(c) | PS(c+1)
+3      1/8        PS(c) & PS(c+1) & PS(c+2)
+4      7/8        PS(c) | PS(c+1) | PS(c+2)
+5-15   1/2        PS(c)
+====== ========== =========================================
+
+With ``weight_en`` 0 every chain takes ``PS(c)``. During the flush the
+generator does not step and every ``scan_in`` bit is 0.
+
+ATE stimulus
+~~~~~~~~~~~~
+
+In ATE mode hold and weighting are off (``H`` follows ``R`` and chains take
+``PS(c)``). ``R`` is cleared at the start of every pattern. Every ATE step
+then takes one input word ``V`` of the owned width ``W``, and ``R(i) =
+ring_step(R(i-1))`` with bit ``k`` of ``V`` XORed into bit ``(2k + 1) mod
+64``. The first ``ate_init_cycles`` steps of a pattern fill the generator
+without a shift, and the next ``L`` steps are the load shifts.
+
+Chain convention
+~~~~~~~~~~~~~~~~
+
+In chain ``c`` of length ``L``, position 0 drives ``scan_out[c]`` and position
+``L - 1`` takes ``scan_in[c]``. After a load, position ``j`` holds the bit
+shifted in at load shift ``j``. The unload bit of chain ``c`` at a shift
+pulse is ``scan_out[c]`` in the cycle of that pulse, so unload shift ``j``
+returns position ``j``.
+
+Response compaction
+-------------------
+
+At every unload shift, chain ``c`` is dropped if its mask bit is 1 (the
+static ``CHAIN_MASK`` in BIST, the current pattern's mask in ATE mode), and
+otherwise XORed into three lanes of ``NUM_CHANNELS`` (32 or 8). With ``a = c
+mod 8``, ``g = c div 8`` and ``(d1, d2)`` the pair number ``g mod 21`` in the
+list (1,2), (1,3), ..., (1,7), (2,3), ..., (6,7), the lanes are::
+
+  lane_k = 8 * ((g + k) mod G) + (a + e_k) mod 8,  e_0 = 0, e_1 = d1, e_2 = d2
+
+The three lanes are distinct modulo 8, so a single failing chain always
+changes an odd number of lanes and an X in one chain blinds only its own
+three. ``blh_pkg::compactor_lane`` is the same function.
+
+MISR
+~~~~
+
+The MISR is 64 bits with polynomial x^64 + x^4 + x^3 + x + 1 in internal-XOR
+form. At every counted unload shift, with ``V`` the lane vector placed so that
+lane ``l`` is at bit ``l * 64 / NUM_CHANNELS``::
+
+  M = (M << 1) ^ (M[63] ? 64'h1B : 0) ^ V
+
+The signature of a stream of ``T`` vectors from ``M = 0`` is therefore the
+remainder of the sum of ``V_t(x) * x^(T-1-t)`` divided by the polynomial.
+
+Interval compare
+~~~~~~~~~~~~~~~~
+
+Unloads overlap the next load, so pattern ``p``'s response is unloaded during
+pattern ``p + 1``'s load, and the last pattern of interval ``k`` is unloaded
+during the first load of interval ``k + 1``. Interval ``k``'s signature covers
+the unloads of the responses of its own patterns, in order. The MISR starts
+from 0 for each interval. The unload during the first load of a run carries
+mission state and never enters a signature. The last interval's last response
+comes out in the flush. After the unload that completes interval ``k``, its
+MISR is compared with its golden signature and cleared before the next
+unload. A mismatch sets bit ``k`` of the failing-interval bitmap and sends an
+interval record to the fail log.
+
+ATE mode
+~~~~~~~~
+
+In ATE mode a partition uses the groups it owns, ``ATE.count`` = 1, 2 or 4
+groups (1 in the small build) starting at ``ATE.base``, aligned to the count.
+The owned width is ``W = 8 * count``. Group ``base + j`` carries word bits
+``8j + 7`` to ``8j``. Each input word step takes one beat from every owned
+group in the same cycle, and an output word leaves as one beat on every owned
+group.
+
+The input stream of a run is, for each pattern in run order:
+
+#. ``Mw = C / W`` mask words for the unload that runs during this pattern's
+   load (none for the run's first pattern). Bit ``b`` of mask word ``m``
+   masks chain ``m * W + b`` when 1.
+#. ``ate_init_cycles`` words that fill the ring generator.
+#. ``L`` words, one per load shift.
+
+After the last pattern come the ``Mw`` mask words of the final unload, and
+nothing more. Each real unload (every pattern's response, in order) produces
+``L`` output words. Output bit ``i`` is the XOR of every compactor lane ``l``
+with ``l mod W = i``. A load shift waits until every owned input group has a
+beat and every owned output group has room. The flush waits for output room
+only. The MISR and the golden compare are off in ATE mode, and a run that
+completes reports PASS. A pattern takes at least ``(Mw + ate_init_cycles + L)
+* S`` cycles plus the capture window.
+
+Diagnosis
+---------
+
+When ``RUN_CTRL.diag_en`` is 1 in BIST mode and the normal pass has failing
+intervals, the slice reruns each failing interval in increasing order (only
+the lowest one when ``diag_first_only`` is 1) after the normal pass, in the
+same run and still out of service. Reruns wait for a grant, and only one
+partition reruns at a time. A rerun reseeds from the interval's seed, loads
+its patterns again with the MISR off during the first unload, and after every
+later unload, and after its own flush, sends a pattern record holding the
+signature of that single unload (the MISR starts from 0 for each). Pattern
+record ``p`` covers pattern ``p``'s response.
+
+A rerun that has not finished ``RERUN_LIMIT`` cycles after its grant ends at
+once with diag overflow set. The run's result and failing-interval bitmap
+never depend on the fail log.
+
+Fail log
+~~~~~~~~
+
+Records reach a 16-entry FIFO. Interval records (kind 0) hold partition,
+interval, expected and actual signature. Pattern records (kind 1) hold
+partition, interval, pattern and actual signature, with expected 0. In the
+normal pass, a slice whose interval record cannot be accepted stalls at its
+next pattern boundary for at most ``LOG_STALL_LIMIT`` cycles, then drops the
+record and counts it in ``FAILLOG_STATUS.dropped``. A rerun waits for the log
+without dropping, within its rerun limit. Records from different slices are
+taken round-robin. The order of records of one slice is kept.
+
+Result codes
+------------
+
+==== ================ ======================================================
+Code Name             Meaning
+==== ================ ======================================================
+0    PASS             Every interval compared equal, or an ATE run completed
+1    FAIL             One or more intervals mismatched
+2    ABORTED          Ended by ``sm_abort`` or ``CMD_ABORT``
+3    BUDGET           Cost above the budget, or held too long or past its
+                      own cost
+4    CRC              Table CRC did not match ``EXPECTED_CRC``
+5    CONFIG           Illegal run configuration
+6    QUIESCE_TIMEOUT  ``quiesce_ack`` did not rise in time
+7    RESET_TIMEOUT    ``reset_done`` did not rise, or did not fall, in time
+8    RECOVERED        Run ended by a warm reset and recovered
+9    ACK_STUCK        ``quiesce_ack`` or ``reset_done`` stayed high before a
+                      request, or ``quiesce_ack`` stayed high after release
+15   NONE             No run has ended since reset (``RESULT`` only)
+==== ================ ======================================================
+
+Every run end gives one ``sm_done`` pulse for its partition with
+``sm_result``, sets ``IRQ_STATUS.done`` and updates the partition's
+``RESULT`` register. A run that was admitted (its snapshot was requested) and
+did not pass also gives one fault report, as does every recovery. A request
+cancelled before admission, or refused for budget before admission, gives
+``sm_done`` only.
+
+Fault reports
+~~~~~~~~~~~~~
+
+The report stream holds at most one report per partition. A partition whose
+report has not yet been taken is not admitted again, so no report is lost or
+overwritten. Among waiting reports the order is free. ``sm_fault_valid``
+holds with its fields until ``sm_fault_ready`` is high.
+
+Scheduler
+---------
+
+Requests come from ``sm_test_req`` (class 0, highest), software commands
+``CMD_START`` and ``CMD_KEYON`` (class 1), and the periodic timer (class 2). A
+pending partition's class is the best class among its merged requests. The
+priority key is the class, then ``PART_COST.prio`` (3 highest), then
+round-robin among equals.
+
+* A pending partition with ``UPDATE_MASK`` bit set is passed over, without
+  blocking others, until the bit clears.
+* A partition that is admitted, faulted, recovering, or whose previous fault
+  report has not been taken, is not eligible and blocks nothing.
+* A pending partition whose cost alone exceeds ``BUDGET`` ends at once with
+  BUDGET.
+* The best eligible pending partition is admitted if its cost fits the
+  enforced budget minus the counted sum. If it does not fit, nothing of lower
+  priority is admitted until it does.
+
+Budget
+~~~~~~
+
+The counted sum never exceeds the enforced budget. An increase of ``BUDGET``
+is enforced at once. When ``BUDGET`` falls below the counted sum, runs are
+held, lowest priority first, until the counted sum of the rest fits. A held
+run stops at its next shift cycle outside a capture window, within one
+capture window plus one shift period, and its cost leaves the counted sum
+once its slice reports it stopped. The enforced budget takes the new value
+once the held runs have stopped. While a decrease is pending, nothing is
+admitted or resumed. A held run whose cost alone exceeds ``BUDGET``, or that
+stays held ``HOLD_LIMIT`` cycles, ends through the abort exit with BUDGET.
+Held runs resume in priority order as budget frees, before any new admission
+of equal or lower priority. A hold that lands on an interval boundary
+reseeds and compares that boundary exactly once.
+
+Aborts
+~~~~~~
+
+``sm_abort[p]`` and ``CMD_ABORT`` bit ``p`` end partition ``p``'s pending
+request, its admission, or its run. An abort and a request for one partition
+in the same cycle: the abort wins and the request is dropped. An abort when
+nothing is pending or running for that partition has no effect.
+
+============================================== =================================
+Partition state when the abort arrives         Outcome
+============================================== =================================
+Pending, not admitted                          ``sm_done`` ABORTED, no report
+Admitted, snapshot running                     Snapshot completes, partition
+                                               untouched, ABORTED
+Before the quiesce acknowledge is seen         ``quiesce_req`` falls within 64
+                                               cycles, nothing else changes
+From the acknowledge until ``reset_done``      No new pulse starts (an open
+rises                                          window completes), ``scan_en``
+                                               and ``tp_en`` low, ``clamp`` and
+                                               ``reset_req`` high within 64
+                                               cycles, then the normal exit
+After ``reset_done`` has risen                 The release completes normally
+============================================== =================================
+
+The 64-cycle bound counts ``clk`` cycles from the first cycle the abort input
+is high (or from the ``CMD_ABORT`` write's completion) to the cycle in which
+the port shows the stated values.
+
+Timeouts
+~~~~~~~~
+
+Every wait of the partition sequencer has a timeout. The quiesce waits use
+``QUIESCE_TIMEOUT`` and the reset waits use ``RESET_TIMEOUT``, counted in
+``clk`` cycles from the start of the wait. A value of 0 expires in the first
+cycle of the wait. An acknowledge seen in the same cycle as the expiry wins,
+and the sequence goes on.
+
+=============================== ==================== ===========================
+Wait                            Result on expiry     Outputs after expiry
+=============================== ==================== ===========================
+``quiesce_ack`` low before the  ACK_STUCK            Untouched
+request
+``quiesce_ack`` high            QUIESCE_TIMEOUT      ``quiesce_req`` withdrawn
+``reset_done`` low before the   RESET_TIMEOUT,       Held, faulted
+request                         faulted
+``reset_done`` high             RESET_TIMEOUT,       Held, faulted
+                                faulted
+``reset_done`` low after        RESET_TIMEOUT,       Held, faulted
+``reset_req`` falls             faulted
+``quiesce_ack`` low after       ACK_STUCK            Mission values
+release
+=============================== ==================== ===========================
+
+"Held" means ``clamp``, ``quiesce_req`` and ``reset_req`` keep their values
+and the partition stays out of service. A faulted partition leaves that state
+only by ``CMD_RECOVER`` or ``por_n``. ``CMD_RECOVER`` restarts the exit from
+the reset handshake, with its timeouts, and ends with ``sm_done``. Its result
+is RECOVERED when the exit completes, or RESET_TIMEOUT again. A recover for a
+partition that is not faulted has no effect. Every expiry releases the run's
+cost.
+
+Snapshot
+--------
+
+At admission the snapshot copies the partition's configuration registers into
+the slice's run registers and its interval table entries ``0`` to
+``num_intervals - 1`` from the shadow table into the active table, one entry
+per cycle. It computes a CRC-32C over the copied entries and compares it with
+``EXPECTED_CRC``. The CRC is the standard reflected CRC-32C (polynomial
+1EDC6F41h, initial value FFFFFFFFh, final XOR FFFFFFFFh) over the bytes of
+each entry's five words in the order seed low, seed high, golden low, golden
+high, control, each word least significant byte first.
+
+The snapshot ends with a configuration error when any of these holds:
+
+* a domain's ratio code is 3, or the divider is not a multiple of the largest
+  ratio among the partition's domains,
+* a domain's pulse count is above 4,
+* in ATE mode, the group count code is above what the build allows, the base
+  is not aligned to the count, or an owned group's ``ATE_OWNER`` does not name
+  this partition with its enable set.
+
+A configuration error is reported ahead of a CRC error. While the snapshot
+copies, APB and TAP accesses to the shadow table or to that partition's
+window wait (``PREADY`` low on APB). Every other access goes on. A write to a
+partition's window or table while it is running lands in the shadow copy and
+reaches its next run. The slice's run registers and its region of the active
+table change only through that partition's own snapshot.
+
+Register access
+---------------
+
+Both masters see one register space through one register-file port. The APB
+takes exactly two wait states for a read and one for a write (``PREADY`` high
+in the third and second access cycle), except while a snapshot holds the
+access off, after which the same waits apply. ``PSLVERR`` is 1 for an
+unmapped address, a write to a read-only register, a write refused by the
+lock, a partial-strobe write to a table word, a mismatched table commit, and
+a refused ``ATE_OWNER`` write. A refused write changes nothing. Reads of
+write-only registers return 0 without error.
+
+For registers, ``PSTRB`` selects the bytes written. When APB and TAP write one
+register in the same cycle, the APB write is applied first and the TAP write
+second, so both land and the TAP's value remains. For command and W1C
+registers both take effect. If the APB write sets the lock in that cycle, the
+TAP write is refused.
+
+Table words
+~~~~~~~~~~~
+
+A table entry is written as five 32-bit parts. Writes to the seed and golden
+parts stage them in the writing master's own staging register, tagged with
+the entry's address. A staged part for a different entry discards the parts
+staged before. A write to the control part commits the entry into the shadow
+table when all four other parts are staged for that entry, and is refused
+otherwise. Either way the staging register then empties. APB and TAP stage
+independently, so their part writes may interleave, even in one cycle. Table
+writes need all four strobes. Reads return the committed shadow contents.
+
+Lock
+~~~~
+
+Writing ``LOCK_KEY`` (4C4F434Bh) to ``LOCK`` sets the lock, and only ``por_n``
+or ``rst_n`` clears it. Once locked, writes to configuration registers (marked
+C in the map) are refused on both ports, and the TAP cannot write at all.
+Tables, ``EXPECTED_CRC``, ``UPDATE_MASK``, commands, ``IRQ_STATUS``,
+``IRQ_ENABLE`` and ``FAILLOG_POP`` stay writable from APB.
+
+Register map
+~~~~~~~~~~~~
+
+Access types are RO (read only), RW, C (configuration, read-write until
+locked), W1C and WO (write only, reads 0). Reset values are 0 unless given.
+
+Global registers:
+
+======= ================ ==== =================================================
+Offset  Name             Type Fields
+======= ================ ==== =================================================
+000h    ID               RO   424C0100h
+004h    BUILD            RO   [7:0] P, [15:8] maximum chain length,
+                              [19:16] D, [27:20] NUM_CHANNELS
+008h    CHAINS           RO   [15:0] C
+010h    LOCK             RW   write LOCK_KEY to lock, read [0] locked
+014h    BUDGET           C    [15:0] budget, reset FFFFh
+018h    HOLD_LIMIT       C    [31:0] cycles, reset FFFFFFFFh
+01Ch    TIMER_PERIOD     C    [31:0] cycles between expiries, 0 is off
+020h    KEYON_MASK       C    [P-1:0]
+024h    PERIODIC_MASK    C    [P-1:0]
+028h    UPDATE_MASK      RW   [P-1:0] partitions passed over by the scheduler
+030h    CMD_START        WO   [P-1:0] software request
+034h    CMD_ABORT        WO   [P-1:0] abort
+038h    CMD_RECOVER      WO   [P-1:0] recover a faulted partition
+03Ch    CMD_KEYON        WO   [0] request every partition in KEYON_MASK
+040h    QUIESCE_TIMEOUT  C    [15:0] cycles, reset FFFFh
+044h    RESET_TIMEOUT    C    [15:0] cycles, reset FFFFh
+048h    LOG_STALL_LIMIT  C    [15:0] cycles, reset 0100h
+04Ch    RERUN_LIMIT      C    [23:0] cycles, reset FFFFFFh
+050h    IRQ_STATUS       W1C  [0] done, [1] fault, [2] log, [3] log drop,
+                              [4] rerun overflow
+054h    IRQ_ENABLE       RW   same bits as IRQ_STATUS
+060h    PENDING          RO   [P-1:0] pending requests
+064h    RUNNING          RO   [P-1:0] admitted and not yet done
+068h    HELD             RO   [P-1:0] held
+06Ch    COUNTED          RO   [15:0] counted sum, [31:16] enforced budget
+070h    OUT_OF_SERVICE   RO   [P-1:0]
+074h    FAULTED          RO   [P-1:0]
+080h    FAILLOG_STATUS   RO   [7:0] entries, [31:16] dropped records
+084h    FAILLOG_INFO     RO   [31] not empty, [30] kind, [27:24] partition,
+                              [19:16] interval, [11:0] pattern
+088h    FAILLOG_EXP_LO   RO   head record expected [31:0]
+08Ch    FAILLOG_EXP_HI   RO   head record expected [63:32]
+090h    FAILLOG_ACT_LO   RO   head record actual [31:0]
+094h    FAILLOG_ACT_HI   RO   head record actual [63:32]
+098h    FAILLOG_POP      WO   [0] removes the head record
+0A0h+4g ATE_OWNER        C    [3:0] partition, [8] enable, one per group
+100h+4p PART_COST        C    [7:0] cost, [9:8] priority, one per partition
+======= ================ ==== =================================================
+
+``IRQ_STATUS`` bits are set by their events and cleared by writing 1. A set
+and a clear of one bit in the same cycle leave it set. ``irq`` is high while
+any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both 1. The timer counts
+``clk`` cycles and restarts when ``TIMER_PERIOD`` is written. An ``ATE_OWNER``
+write is refused while the partition it names, or the one it replaces, is
+running. ``FAILLOG_POP`` on an empty log has no effect. ``FAILLOG_STATUS``
+saturates its dropped count at FFFFh.
+
+Partition window at 1000h + 100h × p:
+
+======= ================ ==== =================================================
+Offset  Name             Type Fields
+======= ================ ==== =================================================
+00h     RUN_CTRL         C    [0] mode (0 BIST, 1 ATE), [1] diag_en,
+                              [2] diag_first_only, [7:4] intervals − 1,
+                              [10:8] divider − 1, [22:16] chain length − 1
+04h     TIMING           C    [3:0] dead_pre, [7:4] dead_post, reset 11h
+08h     CAPTURE          C    [3d+2:3d] pulses of domain d, reset 1 each
+0Ch     STAGGER          C    [4d+3:4d] offset of domain d, reset d
+10h     RATIO            C    [2d+1:2d] domain d: 0 1:1, 1 1:2, 2 1:4
+14h     ATE              C    [1:0] base group, [5:4] count code (0 one
+                              group, 1 two, 2 four), [11:8] init cycles
+18h     EXPECTED_CRC     RW   [31:0]
+20h     RESULT           RO   [3:0] last result, [4] diag overflow,
+                              [31:16] failing-interval bitmap, reset 0Fh
+24h     STATUS           RO   [0] pending, [1] running, [2] held,
+                              [3] out of service, [4] guarded,
+                              [5] recovering, [6] faulted
+40h+4w  CHAIN_MASK       C    chains 32w+31 to 32w, 1 masks, C/32 words
+60h+4w  WEIGHT           C    [4i+3:4i] weight code of chain group 8w+i,
+                              C/64 words
+======= ================ ==== =================================================
+
+Chain length above the build's maximum cannot be written (the field is as
+wide as the build needs). Unused high bits read as 0.
+
+Interval table of partition p, entry k, at 8000h + 200h × p + 20h × k:
+
+======= ============ =====================================================
+Offset  Part         Fields
+======= ============ =====================================================
+00h     SEED_LO      seed [31:0]
+04h     SEED_HI      seed [63:32]
+08h     GOLDEN_LO    golden signature [31:0]
+0Ch     GOLDEN_HI    golden signature [63:32]
+10h     CONTROL      [11:0] patterns − 1, [19:12] tp_en, [20] weight_en,
+                     [24:21] hold_threshold; writing commits the entry
+======= ============ =====================================================
+
+Offsets 14h to 1Fh of an entry are unmapped.
+
+TAP
+---
+
+The TAP follows the IEEE 1149.1 state machine with a 4-bit instruction
+register, captured as 0001b. Test-Logic-Reset selects IDCODE.
+
+=========== ======= =========================================================
+Instruction Code    Data register
+=========== ======= =========================================================
+IDCODE      0001b   32 bits, 1B1E0001h
+REGACC      1000b   50-bit register access
+BYPASS      1111b   1 bit; every other code also selects BYPASS
+=========== ======= =========================================================
+
+REGACC is shifted least significant bit first. Update-DR with a read or write
+operation sends one access to the register file across a four-phase
+handshake, unless an access is still in flight, in which case the update is
+ignored. Capture-DR loads the status of the last access.
+
+=========== ===================================== ===========================
+Bits        Shifted in (update)                   Captured (status)
+=========== ===================================== ===========================
+[1:0]       0 none, 1 read, 2 write, 3 none       [0] done, [1] error
+[17:2]      byte address                          [2] core in reset,
+                                                  [3] busy, others 0
+[49:18]     write data                            read data of the last read
+=========== ===================================== ===========================
+
+A TAP write uses all four byte strobes. Error is set for the same cases that
+give ``PSLVERR`` on APB, and for any TAP write once the lock is set. While the
+internal warm reset is asserted, status reports core in reset, and an update
+completes at once with error set and no effect. ``trst_n`` in mid-access
+resets the TAP side only. The core side either completes the access it has
+already taken, or never sees it, and the TAP's next access starts only after
+the handshake has returned to idle.

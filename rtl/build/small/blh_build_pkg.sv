@@ -1,0 +1,12 @@
+// Small build parameters
+
+package blh_build_pkg;
+
+  localparam int unsigned NUM_PARTITIONS = 4;
+  localparam int unsigned NUM_CHAINS = 64;
+  localparam int unsigned MAX_CHAIN_LEN = 64;
+  localparam int unsigned NUM_DOMAINS = 2;
+  localparam int unsigned NUM_CHANNELS = 8;
+  localparam int unsigned FABRIC_STAGES = 1;
+
+endpackage
