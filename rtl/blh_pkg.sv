@@ -194,6 +194,7 @@ package blh_pkg;
   typedef struct packed {
     logic start;
     logic abort_run;
+    logic abort_budget;
     logic recover;
     logic hold;
     logic rerun_grant;
@@ -220,6 +221,8 @@ package blh_pkg;
     logic rerun_active;
     logic record_dropped;
     logic ate_active;
+    logic [GROUP_IDX_W-1:0] ate_group_base;
+    logic [1:0] ate_group_count_log2;
     blh_slice_done_t done;
   } blh_slice_status_t;
 
@@ -259,6 +262,12 @@ package blh_pkg;
     logic valid;
     blh_fail_record_t record;
   } blh_record_msg_t;
+
+  // ATE group owner register
+  typedef struct packed {
+    logic enable;
+    logic [PART_W-1:0] partition;
+  } blh_ate_owner_t;
 
   // Scheduler state shown in the register file
   typedef struct packed {
