@@ -1,0 +1,77 @@
+# Bloemhof-LBIST build and check targets
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
+BUILDS := large small
+TOP := blh_lbist
+CHK_LIST := rtl/blh_chk.f
+WAIVERS := rtl/lint_waivers.vlt
+BUILD_DIR := build
+
+# Tests run by make test, each as NAME or NAME:BUILD
+TESTS ?= \
+	blh_fifo_tb \
+	blh_rr_arb_tb \
+	blh_ram_1p_tb \
+	blh_reset_ctrl_tb \
+	blh_pipe_tb
+SEED ?= 1
+
+NUM_CORES ?= $(shell nproc)
+
+LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
+LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
+ELAB := $(addprefix elab-,$(BUILDS))
+SYNTH := $(addprefix synth-,$(BUILDS))
+
+.PHONY: all lint test elab mutants synth clean $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB) $(SYNTH)
+
+all: lint test elab
+
+# Lint each build with Verilator and slang
+
+lint: $(LINT_VERILATOR) $(LINT_SLANG)
+
+$(LINT_VERILATOR): lint-verilator-%:
+	@echo "=== lint $* build: verilator"
+	verilator --lint-only -Wall $(WAIVERS) -f rtl/blh_lbist_$*.f -f $(CHK_LIST) --top-module $(TOP)
+
+$(LINT_SLANG): lint-slang-%:
+	@echo "=== lint $* build: slang"
+	slang -Werror -f rtl/blh_lbist_$*.f -f $(CHK_LIST) --top $(TOP)
+
+# Run the self-checking tests
+test:
+	SEED=$(SEED) scripts/run_tests.sh $(TESTS)
+
+# Elaborate each build in Yosys and reject latches, loops and bad drivers
+elab: $(ELAB)
+
+$(ELAB): elab-%:
+	@echo "=== elab $* build"
+	@mkdir -p $(BUILD_DIR)/elab/$*
+	BLH_BUILD=$* BLH_LIST=rtl/blh_lbist_$*.f BLH_TOP=$(TOP) BLH_OUT=$(BUILD_DIR)/elab/$* \
+	  TMPDIR=/tmp yosys -q -l $(BUILD_DIR)/elab/$*/yosys.log -c scripts/elab.tcl \
+	  || { tail -n 25 $(BUILD_DIR)/elab/$*/yosys.log; exit 1; }
+	@echo "=== elab $* build: clean, report in $(BUILD_DIR)/elab/$*/stat.txt"
+
+# Apply the mutant table
+mutants:
+	@if [[ -f scripts/run_mutants.sh ]]; then \
+	  bash scripts/run_mutants.sh; \
+	else \
+	  echo "mutants: scripts/run_mutants.sh is missing, so no mutant was run"; \
+	  exit 1; \
+	fi
+
+# Synthesize each build with the OpenROAD flow, stopping after synthesis
+synth: $(SYNTH)
+
+$(SYNTH): synth-%:
+	@if [[ -z "$(FLOW_HOME)" ]]; then echo "synth: FLOW_HOME is not set"; exit 1; fi
+	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  BLH_BUILD=$* WORK_HOME=$(CURDIR)/$(BUILD_DIR)/syn NUM_CORES=$(NUM_CORES) synth
+
+clean:
+	rm -rf $(BUILD_DIR) obj_dir

@@ -1,0 +1,107 @@
+// Warm reset sequencer
+
+module blh_reset_ctrl (
+    input  logic clk,
+    input  logic por_n,
+    input  logic rst_n,
+    output logic guard_freeze,
+    output logic core_rst_n
+);
+
+  localparam int unsigned COUNT_W = 2;
+  localparam logic [COUNT_W-1:0] FREEZE_LEAD_LAST = COUNT_W'(2 - 1);
+  localparam logic [COUNT_W-1:0] FREEZE_TRAIL_LAST = COUNT_W'(4 - 1);
+
+  // The guard freezes two cycles before the core reset asserts and stays
+  // frozen four cycles after it releases. A warm reset must never let the
+  // partition guard sample outputs of logic that is clearing asynchronously.
+  // Bit 1 of the state is guard_freeze and bit 0 is core_rst_n, so both
+  // outputs come straight from flops.
+  typedef enum logic [2:0] {
+    RESET_POR    = 3'b000,
+    RESET_RUN    = 3'b001,
+    RESET_FREEZE = 3'b011,
+    RESET_HOLD   = 3'b010,
+    RESET_THAW   = 3'b111
+  } reset_state_e;
+
+  reset_state_e state_q;
+  reset_state_e state_d;
+  logic [COUNT_W-1:0] count_q;
+  logic count_en;
+  logic warm_rst_sync_n;
+
+  // Synchronize both edges of the warm reset
+  blh_sync #(
+      .STAGES(2),
+      .RESET_VALUE(1'b0)
+  ) u_warm_sync (
+      .clk     (clk),
+      .rst_n   (por_n),
+      .async_in(rst_n),
+      .sync_out(warm_rst_sync_n)
+  );
+
+  // Step the sequence. A freeze, once started, always runs into the core
+  // reset, so a short warm reset pulse is never lost. A warm reset seen while
+  // thawing goes back through the freeze, so the core reset always follows
+  // the synchronized assertion by the same two cycles.
+  always_comb begin
+    state_d = state_q;
+    case (state_q)
+      RESET_POR: begin
+        if (warm_rst_sync_n) begin
+          state_d = RESET_RUN;
+        end
+      end
+      RESET_RUN: begin
+        if (!warm_rst_sync_n) begin
+          state_d = RESET_FREEZE;
+        end
+      end
+      RESET_FREEZE: begin
+        if (count_q == FREEZE_LEAD_LAST) begin
+          state_d = RESET_HOLD;
+        end
+      end
+      RESET_HOLD: begin
+        if (warm_rst_sync_n) begin
+          state_d = RESET_THAW;
+        end
+      end
+      RESET_THAW: begin
+        if (!warm_rst_sync_n) begin
+          state_d = RESET_FREEZE;
+        end else if (count_q == FREEZE_TRAIL_LAST) begin
+          state_d = RESET_RUN;
+        end
+      end
+      default: begin
+        state_d = RESET_HOLD;
+      end
+    endcase
+  end
+
+  assign count_en = (state_q == RESET_FREEZE) || (state_q == RESET_THAW) || (state_d != state_q);
+
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      state_q <= RESET_POR;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // Count cycles in the freeze and thaw states
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      count_q <= '0;
+    end else if (count_en) begin
+      count_q <= (state_d != state_q) ? '0 : count_q + 1'b1;
+    end
+  end
+
+  assign guard_freeze = state_q[1];
+  assign core_rst_n   = state_q[0];
+
+endmodule

@@ -1,0 +1,82 @@
+#!/usr/bin/env bash
+# Test runner
+#
+# Each argument names a testbench module, optionally with a build suffix
+# (blh_fifo_tb or blh_fifo_tb:large, small by default). The testbench is the
+# file <name>.sv under dv/. A file <name>.f beside it, if present, replaces it
+# as the list of testbench sources and options. A test passes when its
+# simulation exits with status 0 and prints a line starting with "PASS".
+set -u
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+cd "$root" || exit 1
+
+seed=${SEED:-1}
+jobs=${JOBS:-2}
+sim_timeout=${TEST_TIMEOUT:-1200}
+passed=0
+failed=0
+failures=()
+
+if [[ $# -eq 0 ]]; then
+  echo "run_tests: no tests named"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+for spec in "$@"; do
+  name=${spec%%:*}
+  build=small
+  if [[ $spec == *:* ]]; then
+    build=${spec#*:}
+  fi
+  out=build/tests/$build/$name
+  rm -rf "$out"
+  mkdir -p "$out"
+  echo "=== $name ($build build, seed $seed)"
+
+  # Find the testbench sources
+  tb=$(find dv -name "$name.sv" -print -quit)
+  if [[ -z $tb ]]; then
+    echo "FAIL $spec: no $name.sv under dv/"
+    failed=$((failed + 1))
+    failures+=("$spec")
+    continue
+  fi
+  if [[ -f ${tb%.sv}.f ]]; then
+    tb_args=(-f "${tb%.sv}.f")
+  else
+    tb_args=("$tb")
+  fi
+
+  # Compile with assertions on and random initial values
+  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique -j "$jobs" \
+    -f "rtl/blh_lbist_$build.f" -f rtl/blh_chk.f "${tb_args[@]}" \
+    --top-module "$name" --Mdir "$out/obj" -o sim >"$out/build.log" 2>&1; then
+    tail -n 20 "$out/build.log"
+    echo "FAIL $spec: build failed, see $out/build.log"
+    failed=$((failed + 1))
+    failures+=("$spec")
+    continue
+  fi
+
+  # Run from a random initial state on a fixed seed
+  timeout "$sim_timeout" "$out/obj/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+    2>&1 | tee "$out/run.log"
+  status=${PIPESTATUS[0]}
+  if [[ $status -eq 0 ]] && grep -q '^PASS' "$out/run.log"; then
+    echo "PASS $spec"
+    passed=$((passed + 1))
+  else
+    echo "FAIL $spec: exit status $status, see $out/run.log"
+    failed=$((failed + 1))
+    failures+=("$spec")
+  fi
+done
+
+if [[ ${#failures[@]} -gt 0 ]]; then
+  echo "Failed: ${failures[*]}"
+fi
+echo "$passed passed, $failed failed"
+[[ $failed -eq 0 ]]
