@@ -71,9 +71,12 @@ after that. During the whole frozen period:
 * an out-of-service partition keeps ``clamp``, ``reset_req``,
   ``quiesce_req``, ``scan_en`` and ``tp_en`` at their frozen values and has
   every ``cg_en`` bit forced to 0, so no domain clock runs on scan state,
-* ``PREADY`` is low for any APB access, the TAP reports core-in-reset, and
-  ``sm_done``, ``sm_fault_valid``, ``irq`` and every ``ate_*_valid`` and
-  ``ate_in_ready`` are 0.
+* ``PREADY`` is low for any APB access and the TAP reports core-in-reset.
+
+While the internal warm reset is asserted, ``sm_done``, ``sm_fault_valid``,
+``irq``, every ``ate_out_valid`` and every ``ate_in_ready`` are 0. A run end
+or an ATE beat in the two frozen cycles before the internal reset is the last
+one of that run.
 
 After release, the partition sequencer of every out-of-service partition
 starts in recovery. Recovery never raises a request whose acknowledge is
@@ -408,7 +411,9 @@ nothing more. Each real unload (every pattern's response, in order) produces
 with ``l mod W = i``. A load shift waits until every owned input group has a
 beat and every owned output group has room. The flush waits for output room
 only. The MISR and the golden compare are off in ATE mode, and a run that
-completes reports PASS. A pattern takes at least ``(Mw + ate_init_cycles + L)
+completes reports PASS. When an ATE run ends, whether completed or aborted,
+input beats still queued for its groups are discarded, so the next run of
+those groups starts from an empty stream. A pattern takes at least ``(Mw + ate_init_cycles + L)
 * S`` cycles plus the capture window.
 
 Diagnosis
@@ -544,9 +549,12 @@ Timeouts
 
 Every wait of the partition sequencer has a timeout. The quiesce waits use
 ``QUIESCE_TIMEOUT`` and the reset waits use ``RESET_TIMEOUT``, counted in
-``clk`` cycles from the start of the wait. A value of 0 expires in the first
+``clk`` cycles from the start of the wait. A wait starts in the cycle before
+its request change shows at the port, and an acknowledge counts from the
+cycle it leaves the two-flop synchronizer. A value of 0 expires in the first
 cycle of the wait. An acknowledge seen in the same cycle as the expiry wins,
-and the sequence goes on.
+and the sequence goes on. The expiry of the last wait of a recovery or of a
+recover command gives ACK_STUCK, as in a normal run.
 
 =============================== ==================== ===========================
 Wait                            Result on expiry     Outputs after expiry

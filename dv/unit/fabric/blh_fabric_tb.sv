@@ -1,0 +1,568 @@
+// Slice fabric unit testbench
+
+module blh_fabric_tb;
+  import blh_build_pkg::*;
+  import blh_pkg::*;
+
+  localparam int unsigned P = NUM_PARTITIONS;
+  localparam int unsigned G = NUM_GROUPS;
+  localparam int unsigned TABLE_LATENCY = 3;
+  localparam int unsigned DRAIN_LIMIT = 5000;
+
+  logic clk;
+  logic rst_n;
+  blh_slice_ctrl_t [P-1:0] sched_fabric_ctrl;
+  logic [P-1:0] diag_fabric_rerun_grant;
+  blh_snap_word_t access_fabric_snap_word;
+  blh_glb_cfg_t access_fabric_glb_cfg;
+  blh_ate_owner_t [G-1:0] access_fabric_ate_owner;
+  blh_table_req_t fabric_access_table_req;
+  logic access_fabric_table_ready;
+  blh_table_rsp_t access_fabric_table_rsp;
+  blh_slice_status_t [P-1:0] fabric_central_status;
+  blh_record_msg_t fabric_diag_record;
+  logic diag_fabric_record_ready;
+  logic [G-1:0] ate_in_valid;
+  logic [G-1:0] ate_in_ready;
+  logic [G-1:0][GROUP_W-1:0] ate_in_data;
+  logic [G-1:0] ate_out_valid;
+  logic [G-1:0] ate_out_ready;
+  logic [G-1:0][GROUP_W-1:0] ate_out_data;
+  blh_slice_down_t [P-1:0] fabric_slice_down;
+  blh_slice_up_t [P-1:0] slice_fabric_up;
+  blh_snap_word_t fabric_slice_snap_word;
+  blh_glb_cfg_t fabric_slice_glb_cfg;
+
+  blh_fabric dut (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .sched_fabric_ctrl        (sched_fabric_ctrl),
+      .diag_fabric_rerun_grant  (diag_fabric_rerun_grant),
+      .access_fabric_snap_word  (access_fabric_snap_word),
+      .access_fabric_glb_cfg    (access_fabric_glb_cfg),
+      .access_fabric_ate_owner  (access_fabric_ate_owner),
+      .fabric_access_table_req  (fabric_access_table_req),
+      .access_fabric_table_ready(access_fabric_table_ready),
+      .access_fabric_table_rsp  (access_fabric_table_rsp),
+      .fabric_central_status    (fabric_central_status),
+      .fabric_diag_record       (fabric_diag_record),
+      .diag_fabric_record_ready (diag_fabric_record_ready),
+      .ate_in_valid             (ate_in_valid),
+      .ate_in_ready             (ate_in_ready),
+      .ate_in_data              (ate_in_data),
+      .ate_out_valid            (ate_out_valid),
+      .ate_out_ready            (ate_out_ready),
+      .ate_out_data             (ate_out_data),
+      .fabric_slice_down        (fabric_slice_down),
+      .slice_fabric_up          (slice_fabric_up),
+      .fabric_slice_snap_word   (fabric_slice_snap_word),
+      .fabric_slice_glb_cfg     (fabric_slice_glb_cfg)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  int errors = 0;
+  int cycle = 0;
+
+  function automatic void error(input string text);
+    if (errors < 20) $display("ERROR cycle %0d: %s", cycle, text);
+    errors++;
+  endfunction
+
+  // Traffic switches and rates, in percent
+  bit record_on = 0;
+  bit prefetch_on = 0;
+  bit ate_in_on = 0;
+  bit ate_out_on = 0;
+  bit ctrl_on = 0;
+  int record_rate = 30;
+  int diag_ready_rate = 50;
+  int table_ready_rate = 100;
+  int prefetch_delay_max = 0;
+  int ate_valid_rate = 70;
+  int ate_ready_rate = 70;
+  int slice_take_rate = 70;
+  int slice_send_rate = 70;
+
+  // Slice models
+  bit [P-1:0] record_credit;
+  int record_seq[P];
+  blh_fail_record_t record_expected[P][$];
+  int records_sent[P];
+  int records_taken[P];
+  bit [P-1:0] prefetch_waiting;
+  int prefetch_entry[P];
+  int prefetch_delay[P];
+  int prefetch_issue_cycle[P];
+  int prefetch_grants[P];
+  int prefetch_worst_wait = 0;
+  bit [P-1:0] ate_active;
+  int ate_base[P];
+  int ate_count_log2[P];
+  int ate_buffered[P];
+  int ate_out_credit[P];
+  int ate_words_in[P];
+  int ate_words_out[P];
+
+  // Tester and central models
+  logic [7:0] group_sent[G][$];
+  logic [7:0] group_expected[G][$];
+  int group_beats_out[G];
+  bit [G-1:0] in_offer_valid;
+  bit [G-1:0] in_offer_taken;
+  logic [G-1:0][7:0] in_offer_data;
+  blh_table_rsp_t table_pending[$];
+  int table_due[$];
+  blh_slice_ctrl_t ctrl_history[$];
+  blh_snap_word_t snap_history[$];
+  blh_slice_status_t [P-1:0] status_history[$];
+
+  function automatic logic [MISR_W-1:0] random64();
+    return {$urandom, $urandom};
+  endfunction
+
+  function automatic blh_table_entry_t table_data(input int partition, input int entry);
+    blh_table_entry_t data;
+    data = '0;
+    data.seed = {32'(partition), 32'(entry) ^ 32'h5A5A_0000};
+    data.golden = ~data.seed;
+    data.ctrl.patterns_m1 = PATTERN_W'(entry * 3 + partition);
+    return data;
+  endfunction
+
+  function automatic bit chance(input int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  // Drive and check everything on the falling edge, where every fabric
+  // output has settled
+  always @(negedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      // Hold the models in their reset state
+    end else begin
+      step_central_checks();
+      step_diag();
+      step_access();
+      step_slices();
+      step_tester();
+    end
+  end
+
+  // Controls, snapshot words and status cross in exactly FABRIC_STAGES
+  task automatic step_central_checks();
+    blh_slice_ctrl_t expected_ctrl;
+    blh_snap_word_t expected_snap;
+    blh_slice_status_t [P-1:0] expected_status;
+    if (ctrl_history.size() >= FABRIC_STAGES * P) begin
+      for (int p = 0; p < P; p++) begin
+        expected_ctrl = ctrl_history.pop_front();
+        if (fabric_slice_down[p].ctrl.start != expected_ctrl.start ||
+            fabric_slice_down[p].ctrl.abort_run != expected_ctrl.abort_run ||
+            fabric_slice_down[p].ctrl.abort_budget != expected_ctrl.abort_budget ||
+            fabric_slice_down[p].ctrl.recover != expected_ctrl.recover ||
+            fabric_slice_down[p].ctrl.hold != expected_ctrl.hold ||
+            fabric_slice_down[p].ctrl.rerun_grant != expected_ctrl.rerun_grant)
+          error($sformatf("slice %0d: control not delivered after %0d stages", p, FABRIC_STAGES));
+      end
+    end
+    if (snap_history.size() >= FABRIC_STAGES) begin
+      expected_snap = snap_history.pop_front();
+      if (fabric_slice_snap_word != expected_snap) error("snapshot word not delivered in order");
+    end
+    if (status_history.size() >= FABRIC_STAGES) begin
+      expected_status = status_history.pop_front();
+      if (fabric_central_status != expected_status) error("status not delivered");
+    end
+
+    // Offer new central inputs
+    for (int p = 0; p < P; p++) begin
+      blh_slice_ctrl_t value;
+      value = '0;
+      if (ctrl_on) begin
+        value.start = chance(5);
+        value.abort_run = chance(5);
+        value.abort_budget = chance(50);
+        value.recover = chance(5);
+        value.hold = chance(50);
+        value.rerun_grant = chance(5);
+      end
+      sched_fabric_ctrl[p] <= value;
+      sched_fabric_ctrl[p].rerun_grant <= 1'b0;
+      diag_fabric_rerun_grant[p] <= value.rerun_grant;
+      ctrl_history.push_back(value);
+    end
+    begin
+      blh_snap_word_t word;
+      word = '0;
+      if (ctrl_on && chance(30)) begin
+        word = '{
+            valid: 1'b1,
+            partition: PART_W'($urandom),
+            index: RUN_CFG_IDX_W'($urandom),
+            data: $urandom
+        };
+      end
+      access_fabric_snap_word <= word;
+      snap_history.push_back(word);
+    end
+  endtask
+
+  // Diag takes records with random backpressure. Each model picks its next
+  // ready on the falling edge and counts a transfer for the rising edge
+  // that follows, because the offer it sees holds until then.
+  task automatic step_diag();
+    bit ready;
+    ready = chance(diag_ready_rate);
+    diag_fabric_record_ready <= ready;
+    if (fabric_diag_record.valid && ready) begin
+      int source;
+      blh_fail_record_t expected;
+      source = int'(fabric_diag_record.record.partition);
+      if (record_expected[source].size() == 0) begin
+        error($sformatf("record from slice %0d that was never sent", source));
+      end else begin
+        expected = record_expected[source].pop_front();
+        if (fabric_diag_record.record != expected)
+          error($sformatf("slice %0d: record out of order or corrupted", source));
+        records_taken[source]++;
+      end
+    end
+  endtask
+
+  // Access accepts table reads and replies after a fixed latency
+  task automatic step_access();
+    bit ready;
+    ready = chance(table_ready_rate);
+    access_fabric_table_ready <= ready;
+    access_fabric_table_rsp   <= '0;
+    if (table_due.size() != 0 && table_due[0] <= cycle) begin
+      void'(table_due.pop_front());
+      access_fabric_table_rsp <= table_pending.pop_front();
+    end
+    if (fabric_access_table_req.valid && ready) begin
+      int partition;
+      partition = int'(fabric_access_table_req.partition);
+      prefetch_grants[partition]++;
+      table_pending.push_back('{valid: 1'b1, partition: fabric_access_table_req.partition,
+                              entry: fabric_access_table_req.entry,
+                              data: table_data(partition, int'(fabric_access_table_req.entry))});
+      table_due.push_back(cycle + TABLE_LATENCY);
+    end
+  endtask
+
+  // Slices send records, prefetches and ATE words, and take what arrives
+  task automatic step_slices();
+    blh_slice_up_t [P-1:0] up;
+    for (int p = 0; p < P; p++) begin
+      blh_slice_down_t down;
+      down  = fabric_slice_down[p];
+      up[p] = '0;
+
+      // Record credit comes back once Diag has the record
+      if (down.ctrl.record_credit) begin
+        if (record_credit[p]) error($sformatf("slice %0d: second record credit", p));
+        record_credit[p] = 1'b1;
+      end
+      if (record_on && record_credit[p] && chance(record_rate)) begin
+        blh_fail_record_t record;
+        record.kind = blh_record_kind_e'(record_seq[p] & 1);
+        record.partition = PART_W'(p);
+        record.interval = INTERVAL_W'(record_seq[p]);
+        record.pattern = PATTERN_W'(record_seq[p] >> 4);
+        record.expected = random64();
+        record.actual = random64();
+        record_seq[p]++;
+        records_sent[p]++;
+        record_expected[p].push_back(record);
+        record_credit[p] = 1'b0;
+        up[p].record = '{valid: 1'b1, record: record};
+      end
+
+      // Table replies reach only their own slice
+      if (down.table_rsp.valid) begin
+        if (!prefetch_waiting[p] || int'(down.table_rsp.entry) != prefetch_entry[p] ||
+            int'(down.table_rsp.partition) != p ||
+            down.table_rsp.data != table_data(
+                p, prefetch_entry[p]
+            ))
+          error($sformatf("slice %0d: wrong table reply", p));
+        prefetch_waiting[p] = 1'b0;
+        prefetch_delay[p]   = $urandom_range(prefetch_delay_max);
+      end
+      if (prefetch_on && !prefetch_waiting[p]) begin
+        if (prefetch_delay[p] > 0) begin
+          prefetch_delay[p]--;
+        end else begin
+          prefetch_waiting[p] = 1'b1;
+          prefetch_entry[p] = $urandom_range(MAX_INTERVALS - 1);
+          prefetch_issue_cycle[p] = cycle;
+          up[p].prefetch = '{valid: 1'b1, entry: INTERVAL_W'(prefetch_entry[p])};
+        end
+      end
+
+      // ATE input words match the beats taken at the owned groups
+      if (down.ate_in.valid) begin
+        if (!ate_active[p]) error($sformatf("slice %0d: ATE word while inactive", p));
+        for (int j = 0; j < (1 << ate_count_log2[p]); j++) begin
+          int group;
+          group = ate_base[p] + j;
+          if (group_sent[group].size() == 0) begin
+            error($sformatf("slice %0d: ATE word without a beat on group %0d", p, group));
+          end else if (down.ate_in.data[j*8+:8] != group_sent[group].pop_front()) begin
+            error($sformatf("slice %0d: ATE word lane %0d wrong", p, j));
+          end
+        end
+        ate_buffered[p]++;
+        ate_words_in[p]++;
+        if (ate_buffered[p] > int'(ATE_FIFO_DEPTH))
+          error($sformatf("slice %0d: more ATE words than credits", p));
+      end
+      if (ate_buffered[p] > 0 && chance(slice_take_rate)) begin
+        ate_buffered[p]--;
+        up[p].ate_in_credit = 1'b1;
+      end
+
+      // ATE output words go out with a credit each
+      if (down.ate_out_credit) begin
+        ate_out_credit[p]++;
+        if (ate_out_credit[p] > int'(ATE_FIFO_DEPTH))
+          error($sformatf("slice %0d: ATE output credit above the limit", p));
+      end
+      if (ate_out_on && ate_active[p] && ate_out_credit[p] > 0 && chance(slice_send_rate)) begin
+        logic [NUM_CHANNELS-1:0] word;
+        for (int k = 0; k < NUM_CHANNELS / 8; k++) word[k*8+:8] = 8'($urandom);
+        for (int j = 0; j < (1 << ate_count_log2[p]); j++) begin
+          group_expected[ate_base[p]+j].push_back(word[j*8+:8]);
+        end
+        ate_out_credit[p]--;
+        ate_words_out[p]++;
+        up[p].ate_out = '{valid: 1'b1, data: word};
+      end
+
+      // Status carries a cycle stamp so every delivery can be compared
+      up[p].status.ate_active = ate_active[p];
+      up[p].status.ate_group_base = GROUP_IDX_W'(ate_base[p]);
+      up[p].status.ate_group_count_log2 = 2'(ate_count_log2[p]);
+      up[p].status.busy = 1'(cycle);
+      up[p].status.done.fail_bitmap = MAX_INTERVALS'(cycle + p);
+    end
+    slice_fabric_up <= up;
+    begin
+      blh_slice_status_t [P-1:0] status;
+      for (int p = 0; p < P; p++) status[p] = up[p].status;
+      status_history.push_back(status);
+    end
+  endtask
+
+  // The tester offers input beats and takes output beats per group
+  task automatic step_tester();
+    for (int g = 0; g < G; g++) begin
+      bit ready;
+      // Keep an offered beat until it transfers
+      if (!in_offer_valid[g] || in_offer_taken[g]) begin
+        in_offer_valid[g] = ate_in_on && chance(ate_valid_rate);
+        in_offer_data[g]  = 8'($urandom);
+      end
+      in_offer_taken[g] = in_offer_valid[g] && ate_in_ready[g];
+      if (in_offer_taken[g]) group_sent[g].push_back(in_offer_data[g]);
+      ate_in_valid[g] <= in_offer_valid[g];
+      ate_in_data[g]  <= in_offer_data[g];
+
+      ready = chance(ate_ready_rate);
+      ate_out_ready[g] <= ready;
+      if (ate_out_valid[g] && ready) begin
+        group_beats_out[g]++;
+        if (group_expected[g].size() == 0) error($sformatf("group %0d: output beat not sent", g));
+        else if (ate_out_data[g] != group_expected[g].pop_front())
+          error($sformatf("group %0d: output beat wrong", g));
+      end
+    end
+  endtask
+
+  task automatic step(input int count = 1);
+    repeat (count) begin
+      @(negedge clk);
+      #1;
+    end
+  endtask
+
+  task automatic reset_all();
+    rst_n = 1'b0;
+    sched_fabric_ctrl = '0;
+    diag_fabric_rerun_grant = '0;
+    access_fabric_snap_word = '0;
+    access_fabric_glb_cfg = '0;
+    access_fabric_ate_owner = '0;
+    access_fabric_table_ready = 1'b0;
+    access_fabric_table_rsp = '0;
+    diag_fabric_record_ready = 1'b0;
+    ate_in_valid = '0;
+    ate_in_data = '0;
+    ate_out_ready = '0;
+    slice_fabric_up = '0;
+    record_credit = '1;
+    prefetch_waiting = '0;
+    ate_active = '0;
+    for (int p = 0; p < P; p++) begin
+      record_seq[p] = 0;
+      record_expected[p].delete();
+      records_sent[p] = 0;
+      records_taken[p] = 0;
+      prefetch_delay[p] = 0;
+      prefetch_grants[p] = 0;
+      ate_base[p] = 0;
+      ate_count_log2[p] = 0;
+      ate_buffered[p] = 0;
+      ate_out_credit[p] = ATE_FIFO_DEPTH;
+      ate_words_in[p] = 0;
+      ate_words_out[p] = 0;
+    end
+    in_offer_valid = '0;
+    in_offer_taken = '0;
+    for (int g = 0; g < G; g++) begin
+      group_sent[g].delete();
+      group_expected[g].delete();
+      group_beats_out[g] = 0;
+    end
+    table_pending.delete();
+    table_due.delete();
+    ctrl_history.delete();
+    snap_history.delete();
+    status_history.delete();
+    step(3);
+    if (ate_in_ready != '0) error("ATE input ready during reset");
+    rst_n = 1'b1;
+    step(2);
+  endtask
+
+  // Records from every slice under random Diag backpressure
+  task automatic test_records();
+    int sent;
+    $display("--- records, prefetches and controls with random backpressure");
+    reset_all();
+    record_on = 1;
+    prefetch_on = 1;
+    ctrl_on = 1;
+    prefetch_delay_max = 20;
+    for (int phase = 0; phase < 8; phase++) begin
+      diag_ready_rate = (phase % 4) * 30 + 5;
+      table_ready_rate = 100 - (phase % 3) * 40;
+      record_rate = 10 + (phase % 2) * 80;
+      step(600);
+    end
+    record_on = 0;
+    prefetch_on = 0;
+    ctrl_on = 0;
+    diag_ready_rate = 60;
+    table_ready_rate = 100;
+    step(400);
+    sent = 0;
+    for (int p = 0; p < P; p++) begin
+      sent += records_sent[p];
+      if (records_taken[p] != records_sent[p] || record_expected[p].size() != 0)
+        error($sformatf(
+              "slice %0d: %0d records sent, %0d reached Diag", p, records_sent[p], records_taken[p]
+              ));
+      if (!record_credit[p]) error($sformatf("slice %0d: record credit not returned", p));
+      if (prefetch_waiting[p]) error($sformatf("slice %0d: prefetch never answered", p));
+    end
+    $display("  %0d records from %0d slices, %0d errors so far", sent, P, errors);
+  endtask
+
+  // Every slice keeps a prefetch waiting, so grants must rotate
+  task automatic test_prefetch_fairness();
+    int lowest;
+    int highest;
+    $display("--- prefetch arbitration fairness");
+    reset_all();
+    prefetch_on = 1;
+    prefetch_delay_max = 0;
+    table_ready_rate = 100;
+    step(3000);
+    prefetch_on = 0;
+    step(100);
+    lowest  = prefetch_grants[0];
+    highest = prefetch_grants[0];
+    for (int p = 1; p < P; p++) begin
+      if (prefetch_grants[p] < lowest) lowest = prefetch_grants[p];
+      if (prefetch_grants[p] > highest) highest = prefetch_grants[p];
+    end
+    $display("  grants per slice between %0d and %0d", lowest, highest);
+    if (highest - lowest > 1) error("prefetch grants are not shared evenly");
+    if (lowest == 0) error("a slice got no prefetch grant");
+  endtask
+
+  // ATE words for one layout of owned groups
+  task automatic test_ate(input int count_log2);
+    int width;
+    int owners;
+    int words_in;
+    int words_out;
+    width  = 1 << count_log2;
+    owners = G / width;
+    $display("--- ATE routing, %0d group(s) per owner", width);
+    reset_all();
+    // Give each group set to a different slice, spread across the range
+    for (int owner = 0; owner < owners; owner++) begin
+      int p;
+      p = (owner * 5 + 3) % P;
+      ate_base[p] = owner * width;
+      ate_count_log2[p] = count_log2;
+      ate_active[p] = 1'b1;
+      for (int j = 0; j < width; j++) begin
+        access_fabric_ate_owner[owner*width+j] = '{enable: 1'b1, partition: PART_W'(p)};
+      end
+    end
+    ate_in_on  = 1;
+    ate_out_on = 1;
+    for (int phase = 0; phase < 6; phase++) begin
+      ate_valid_rate  = 20 + 30 * (phase % 3);
+      ate_ready_rate  = 90 - 30 * (phase % 3);
+      slice_take_rate = 30 + 30 * (phase % 2);
+      slice_send_rate = 80 - 40 * (phase % 2);
+      step(700);
+    end
+    ate_in_on = 0;
+    ate_out_on = 0;
+    ate_ready_rate = 100;
+    slice_take_rate = 100;
+    step(200);
+    words_in  = 0;
+    words_out = 0;
+    for (int p = 0; p < P; p++) begin
+      words_in += ate_words_in[p];
+      words_out += ate_words_out[p];
+      if (ate_active[p] && ate_out_credit[p] != int'(ATE_FIFO_DEPTH))
+        error($sformatf("slice %0d: output credits not all returned", p));
+    end
+    for (int g = 0; g < G; g++) begin
+      if (group_expected[g].size() != 0) error($sformatf("group %0d: output beats lost", g));
+      if (group_sent[g].size() > int'(ATE_FIFO_DEPTH))
+        error($sformatf("group %0d: more beats left over than the FIFO holds", g));
+    end
+    if (words_in == 0 || words_out == 0) error("no ATE traffic");
+    $display("  %0d words in, %0d words out, %0d errors so far", words_in, words_out, errors);
+    for (int p = 0; p < P; p++) ate_active[p] = 1'b0;
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    test_records();
+    test_prefetch_fairness();
+    for (int count_log2 = 0; (1 << count_log2) <= G; count_log2++) begin
+      test_ate(count_log2);
+    end
+    if (errors == 0) begin
+      $display("PASS blh_fabric_tb");
+      $finish;
+    end else begin
+      $display("FAIL blh_fabric_tb: %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

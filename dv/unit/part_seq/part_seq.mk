@@ -1,0 +1,33 @@
+# Partition sequencer unit test, both builds
+
+PART_SEQ_BUILDS := small large
+PART_SEQ_SEED ?= 1
+PART_SEQ_OUT := build/part_seq
+
+PART_SEQ_SRC = rtl/blh_pkg.sv \
+	rtl/common/blh_sync.sv \
+	rtl/common/blh_reset_ctrl.sv \
+	rtl/slice/blh_seq_pkg.sv \
+	rtl/slice/blh_part_guard.sv \
+	rtl/slice/blh_part_seq.sv \
+	rtl/chk/blh_part_seq_chk.sv \
+	dv/unit/part_seq/blh_part_seq_tb_partition.sv \
+	dv/unit/part_seq/blh_part_seq_tb_engine.sv \
+	dv/unit/part_seq/blh_part_seq_tb.sv
+
+.PHONY: test-part-seq $(addprefix test-part-seq-,$(PART_SEQ_BUILDS))
+
+test-part-seq: $(addprefix test-part-seq-,$(PART_SEQ_BUILDS))
+
+$(addprefix test-part-seq-,$(PART_SEQ_BUILDS)): test-part-seq-%:
+	@echo "[part_seq] building the $* testbench"
+	@mkdir -p $(PART_SEQ_OUT)/$*
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	  --x-assign unique --x-initial unique --build-jobs 2 -j 2 \
+	  --top-module blh_part_seq_tb --Mdir $(PART_SEQ_OUT)/$*/obj -o sim \
+	  rtl/build/$*/blh_build_pkg.sv $(PART_SEQ_SRC) > $(PART_SEQ_OUT)/$*/build.log 2>&1 \
+	  || { tail -n 30 $(PART_SEQ_OUT)/$*/build.log; exit 1; }
+	@echo "[part_seq] running the $* testbench, seed $(PART_SEQ_SEED)"
+	$(PART_SEQ_OUT)/$*/obj/sim +verilator+seed+$(PART_SEQ_SEED) +verilator+rand+reset+2 \
+	  | tee $(PART_SEQ_OUT)/$*/run.log
+	@grep -q '^PASS' $(PART_SEQ_OUT)/$*/run.log

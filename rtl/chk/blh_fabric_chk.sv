@@ -1,0 +1,151 @@
+// Slice fabric checker
+
+module blh_fabric_chk
+  import blh_build_pkg::*;
+  import blh_pkg::*;
+#(
+    parameter int unsigned CREDIT_W = $clog2(ATE_FIFO_DEPTH + 1)
+) (
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input blh_slice_up_t   [NUM_PARTITIONS-1:0]               slice_fabric_up,
+    input blh_slice_down_t [NUM_PARTITIONS-1:0]               fabric_slice_down,
+    input blh_slice_up_t   [NUM_PARTITIONS-1:0]               up_q,
+    input blh_record_msg_t                                    fabric_diag_record,
+    input logic                                               diag_fabric_record_ready,
+    input blh_table_req_t                                     fabric_access_table_req,
+    input logic                                               access_fabric_table_ready,
+    input logic            [NUM_PARTITIONS-1:0]               record_hold_valid,
+    input logic            [        PART_W-1:0]               record_out_partition,
+    input logic            [NUM_PARTITIONS-1:0]               prefetch_pending,
+    input logic            [NUM_PARTITIONS-1:0][CREDIT_W-1:0] ate_in_credit,
+    input logic            [    NUM_GROUPS-1:0][CREDIT_W-1:0] ate_out_left,
+    input logic            [    NUM_GROUPS-1:0]               ate_out_push,
+    input logic            [    NUM_GROUPS-1:0]               ate_out_push_ready
+);
+
+  localparam int unsigned COUNT_W = 32;
+
+  logic reset_active;
+  logic record_fire;
+
+  // Sample the reset through a net of its own, so lint does not take the
+  // checker for a synchronous user of the block's asynchronous reset.
+  assign reset_active = !rst_n;
+  assign record_fire  = fabric_diag_record.valid && diag_fabric_record_ready;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (reset_active);
+
+  // Offers hold until taken
+  record_held_until_taken :
+  assert property (fabric_diag_record.valid && !diag_fabric_record_ready |=>
+      fabric_diag_record.valid && $stable(
+      fabric_diag_record.record
+  ));
+
+  table_req_held_until_taken :
+  assert property (fabric_access_table_req.valid && !access_fabric_table_ready |=>
+      fabric_access_table_req.valid && $stable(
+      fabric_access_table_req
+  ));
+
+  // ATE output FIFOs never overflow
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+    ate_out_push_fits :
+    assert property (ate_out_push[g] |-> ate_out_push_ready[g]);
+
+    ate_out_left_bounded :
+    assert property (int'(ate_out_left[g]) <= int'(ATE_FIFO_DEPTH));
+  end
+
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_slice
+    logic [COUNT_W-1:0] record_sent_q;
+    logic [COUNT_W-1:0] record_taken_q;
+    logic [COUNT_W-1:0] record_issued_q;
+    logic [COUNT_W-1:0] record_credited_q;
+    logic [COUNT_W-1:0] ate_in_sent_q;
+    logic [COUNT_W-1:0] ate_in_returned_q;
+    logic [COUNT_W-1:0] ate_out_sent_q;
+    logic [COUNT_W-1:0] ate_out_credited_q;
+    logic record_taken;
+    int record_inside;
+
+    assign record_taken = record_fire && (record_out_partition == PART_W'(p));
+    assign record_inside = int'(record_hold_valid[p]) +
+        int'(fabric_diag_record.valid && (record_out_partition == PART_W'(p)));
+
+    // Count transfers at both edges of the fabric
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        record_sent_q <= '0;
+        record_taken_q <= '0;
+        record_issued_q <= '0;
+        record_credited_q <= '0;
+        ate_in_sent_q <= '0;
+        ate_in_returned_q <= '0;
+        ate_out_sent_q <= '0;
+        ate_out_credited_q <= '0;
+      end else begin
+        record_sent_q <= record_sent_q + COUNT_W'(up_q[p].record.valid);
+        record_taken_q <= record_taken_q + COUNT_W'(record_taken);
+        record_issued_q <= record_issued_q + COUNT_W'(slice_fabric_up[p].record.valid);
+        record_credited_q <= record_credited_q + COUNT_W'(fabric_slice_down[p].ctrl.record_credit);
+        ate_in_sent_q <= ate_in_sent_q + COUNT_W'(fabric_slice_down[p].ate_in.valid);
+        ate_in_returned_q <= ate_in_returned_q + COUNT_W'(slice_fabric_up[p].ate_in_credit);
+        ate_out_sent_q <= ate_out_sent_q + COUNT_W'(slice_fabric_up[p].ate_out.valid);
+        ate_out_credited_q <= ate_out_credited_q + COUNT_W'(fabric_slice_down[p].ate_out_credit);
+      end
+    end
+
+    // No record lost or duplicated inside the fabric
+    record_conserved :
+    assert property (int'(record_sent_q - record_taken_q) == record_inside);
+
+    record_hold_free :
+    assert property (up_q[p].record.valid |-> !record_hold_valid[p]);
+
+    // Credits stay within their limits
+    record_credit_bounded :
+    assert property (record_issued_q - record_credited_q <= COUNT_W'(1));
+
+    ate_in_credit_bounded :
+    assert property (int'(ate_in_credit[p]) <= int'(ATE_FIFO_DEPTH));
+
+    ate_in_outstanding_bounded :
+    assert property (ate_in_sent_q - ate_in_returned_q <= COUNT_W'(ATE_FIFO_DEPTH));
+
+    ate_out_outstanding_bounded :
+    assert property (ate_out_sent_q - ate_out_credited_q <= COUNT_W'(ATE_FIFO_DEPTH));
+
+    // At most one prefetch outstanding per slice
+    prefetch_single :
+    assert property (up_q[p].prefetch.valid |-> !prefetch_pending[p]);
+  end
+
+  // Corners worth seeing
+  record_backpressured :
+  cover property (fabric_diag_record.valid && !diag_fabric_record_ready);
+
+endmodule
+
+bind blh_fabric blh_fabric_chk fabric_chk (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .slice_fabric_up          (slice_fabric_up),
+    .fabric_slice_down        (fabric_slice_down),
+    .up_q                     (up_q),
+    .fabric_diag_record       (fabric_diag_record),
+    .diag_fabric_record_ready (diag_fabric_record_ready),
+    .fabric_access_table_req  (fabric_access_table_req),
+    .access_fabric_table_ready(access_fabric_table_ready),
+    .record_hold_valid        (u_record.hold_valid_q),
+    .record_out_partition     (u_record.out_partition_q),
+    .prefetch_pending         (u_prefetch.pending_q),
+    .ate_in_credit            (u_ate.in_credit_q),
+    .ate_out_left             (u_ate.out_left_q),
+    .ate_out_push             (u_ate.out_push),
+    .ate_out_push_ready       (u_ate.out_push_ready)
+);

@@ -1,0 +1,128 @@
+// Partition sequencer checker
+
+module blh_part_seq_chk
+  import blh_pkg::*;
+  import blh_seq_pkg::*;
+#(
+    // Cycles the sequencer may take from the abort at its own input
+    parameter int unsigned ABORT_BOUND = 64 - 3 - 2 * blh_build_pkg::FABRIC_STAGES
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             guard_freeze,
+    input blh_guard_state_t guard_seq_state,
+    input logic             part_quiesce_ack,
+    input logic             part_reset_done,
+    input logic             abort_run,
+    input logic             abort_window,
+    input logic             exit_blocked
+);
+
+  localparam int unsigned COUNT_W = 8;
+
+  blh_part_ctrl_t port;
+  blh_guard_flags_t flags;
+  blh_result_e unused_fault_code;
+  logic reset_active;
+  logic abort_target;
+  logic abort_counting_q;
+  logic [COUNT_W-1:0] abort_count_q;
+
+  // Sample the reset through a net of its own, so lint does not take the
+  // checker for a synchronous user of the block's asynchronous reset.
+  assign reset_active = !rst_n;
+  assign port = guard_seq_state.ctrl;
+  assign flags = guard_seq_state.flags;
+  assign unused_fault_code = flags.fault_code;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (reset_active);
+
+  // Four-phase rules at the partition
+  quiesce_rises_on_ack_low :
+  assert property ($rose(port.quiesce_req) |-> !part_quiesce_ack);
+
+  reset_rises_on_done_low :
+  assert property ($rose(port.reset_req) |-> !part_reset_done);
+
+  reset_rises_with_clocks_off :
+  assert property ($rose(port.reset_req) |-> port.cg_en == '0 && $past(port.cg_en) == '0);
+
+  reset_falls_after_done :
+  assert property ($fell(port.reset_req) |-> part_reset_done);
+
+  reset_only_with_clamp :
+  assert property (port.reset_req |-> port.clamp && port.quiesce_req);
+
+  reset_without_scan :
+  assert property (port.reset_req |-> !port.scan_en && port.tp_en == '0);
+
+  clamp_only_quiesced :
+  assert property (port.clamp |-> port.quiesce_req && flags.out_of_service);
+
+  // Mission values in service
+  mission_in_service :
+  assert property (!flags.out_of_service |->
+      !port.scan_en && port.tp_en == '0 && port.cg_en == '1 && !port.clamp && !port.reset_req);
+
+  faulted_out_of_service :
+  assert property (flags.faulted |-> flags.out_of_service);
+
+  // Faulted holds its outputs
+  faulted_holds :
+  assert property (flags.faulted && $past(
+      flags.faulted
+  ) |-> $stable(
+      port.clamp
+  ) && $stable(
+      port.quiesce_req
+  ) && $stable(
+      port.reset_req
+  ));
+
+  // Count from an abort to clamp and reset at the port
+  assign abort_target = port.clamp && port.reset_req && !port.scan_en && port.tp_en == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_counting_q <= 1'b0;
+      abort_count_q <= '0;
+    end else if (abort_counting_q) begin
+      if (abort_target || exit_blocked || flags.faulted) begin
+        abort_counting_q <= 1'b0;
+      end else if (abort_count_q != '1) begin
+        abort_count_q <= abort_count_q + 1'b1;
+      end
+    end else if (abort_run && abort_window && !abort_target) begin
+      abort_counting_q <= 1'b1;
+      abort_count_q <= COUNT_W'(1);
+    end
+  end
+
+  abort_reaches_reset :
+  assert property (abort_counting_q |-> int'(abort_count_q) <= int'(ABORT_BOUND));
+
+  // Sequences worth seeing
+  abort_counted :
+  cover property (abort_counting_q && abort_target);
+
+  frozen_out_of_service :
+  cover property (guard_freeze && flags.out_of_service);
+
+endmodule
+
+bind blh_part_seq blh_part_seq_chk part_seq_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .guard_freeze(guard_freeze),
+    .guard_seq_state(guard_seq_state),
+    .part_quiesce_ack(part_quiesce_ack),
+    .part_reset_done(part_reset_done),
+    .abort_run(ctrl.abort_run),
+    .abort_window    ((state_q == SEQ_CLAMP) || (state_q == SEQ_SCAN_ENTRY) ||
+                      (state_q == SEQ_TEST) || (state_q == SEQ_EXIT) ||
+                      (state_q == SEQ_RESET_RAISE) || (state_q == SEQ_RESET_HIGH)),
+    .exit_blocked((state_q == SEQ_EXIT) && reset_done_sync)
+);

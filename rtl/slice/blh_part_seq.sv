@@ -1,0 +1,513 @@
+// Partition sequencer
+
+module blh_part_seq
+  import blh_pkg::*;
+  import blh_seq_pkg::*;
+(
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             guard_freeze,
+    input  blh_glb_cfg_t     glb_cfg,
+    input  blh_slice_ctrl_t  ctrl,
+    input  logic             part_reset_done,
+    input  logic             part_quiesce_ack,
+    input  blh_guard_state_t guard_seq_state,
+    output logic             seq_scan_start,
+    output logic             seq_scan_abort,
+    input  logic             scan_seq_idle,
+    input  blh_slice_done_t  scan_seq_done,
+    input  blh_part_ctrl_t   scan_seq_ctrl,
+    output blh_part_ctrl_t   seq_guard_ctrl,
+    output blh_guard_flags_t seq_guard_flags,
+    output blh_seq_status_t  seq_status
+);
+
+  typedef enum logic [3:0] {
+    SEQ_START         = 4'd0,
+    SEQ_IDLE          = 4'd1,
+    SEQ_QUIESCE_LOW   = 4'd2,
+    SEQ_QUIESCE       = 4'd3,
+    SEQ_CLAMP         = 4'd4,
+    SEQ_SCAN_ENTRY    = 4'd5,
+    SEQ_TEST          = 4'd6,
+    SEQ_EXIT          = 4'd7,
+    SEQ_RESET_RAISE   = 4'd8,
+    SEQ_RESET_HIGH    = 4'd9,
+    SEQ_RESET_LOW     = 4'd10,
+    SEQ_RELEASE_CLAMP = 4'd11,
+    SEQ_RELEASE       = 4'd12,
+    SEQ_DONE          = 4'd13,
+    SEQ_RECOVERY      = 4'd14,
+    SEQ_FAULTED       = 4'd15
+  } seq_state_e;
+
+  localparam logic [TIMEOUT_W-1:0] WAIT_COUNT_MAX = '1;
+
+  seq_state_e state_q;
+  seq_state_e state_d;
+  logic state_en;
+  logic state_change;
+
+  logic quiesce_ack_sync;
+  logic reset_done_sync;
+
+  logic [TIMEOUT_W-1:0] wait_count_q;
+  logic [TIMEOUT_W-1:0] wait_limit;
+  logic wait_expired;
+  logic quiesce_wait;
+
+  logic run_state;
+  logic abort_q;
+  logic abort_budget_q;
+  logic abort_d;
+  logic abort_budget_d;
+  logic run_abort;
+  logic recovering_q;
+  logic recovering_d;
+
+  blh_result_e engine_result_q;
+  logic [MAX_INTERVALS-1:0] fail_bitmap_q;
+  logic diag_overflow_q;
+  logic engine_done_take;
+  logic run_start;
+
+  logic fault_valid_q;
+  blh_result_e fault_result_q;
+  logic fault_set;
+  blh_result_e fault_set_result;
+
+  blh_result_e end_result;
+  blh_result_e end_result_q;
+  blh_slice_done_t done_q;
+  logic done_d;
+  logic done_pending_q;
+  logic scan_start_q;
+
+  blh_part_ctrl_t held_ctrl;
+  logic unused_inputs;
+
+  // Synchronize the partition acknowledges. Both come up as high after a
+  // reset, so no request rises before the real level has been seen.
+  blh_sync #(
+      .STAGES     (2),
+      .RESET_VALUE(1'b1)
+  ) u_quiesce_ack_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .async_in(part_quiesce_ack),
+      .sync_out(quiesce_ack_sync)
+  );
+
+  blh_sync #(
+      .STAGES     (2),
+      .RESET_VALUE(1'b1)
+  ) u_reset_done_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .async_in(part_reset_done),
+      .sync_out(reset_done_sync)
+  );
+
+  // Hold still while the guard is frozen. A freeze always runs into the
+  // warm reset, and after it the guard holds the outputs that count.
+  assign state_en = !guard_freeze;
+  assign state_change = state_en && (state_d != state_q);
+
+  // Pick the timeout of the current wait
+  assign quiesce_wait = (state_q == SEQ_QUIESCE_LOW) || (state_q == SEQ_QUIESCE) ||
+      (state_q == SEQ_RELEASE);
+  assign wait_limit = quiesce_wait ? glb_cfg.quiesce_timeout : glb_cfg.reset_timeout;
+  assign wait_expired = (wait_count_q >= wait_limit);
+
+  // Abort seen now or earlier in this run
+  assign run_state = (state_q != SEQ_START) && (state_q != SEQ_IDLE) &&
+      (state_q != SEQ_FAULTED) && (state_q != SEQ_RECOVERY) && !recovering_q;
+  assign run_abort = abort_q || (ctrl.abort_run && run_state);
+
+  // Step the sequence
+  always_comb begin
+    state_d = state_q;
+    run_start = 1'b0;
+    engine_done_take = 1'b0;
+    fault_set = 1'b0;
+    fault_set_result = RESULT_PASS;
+    recovering_d = recovering_q;
+
+    case (state_q)
+      SEQ_START: begin
+        if (guard_seq_state.flags.faulted) begin
+          state_d = SEQ_FAULTED;
+        end else if (guard_seq_state.flags.out_of_service) begin
+          state_d = SEQ_RECOVERY;
+          recovering_d = 1'b1;
+        end else begin
+          state_d = SEQ_IDLE;
+        end
+      end
+
+      SEQ_IDLE: begin
+        recovering_d = 1'b0;
+        if (ctrl.start) begin
+          run_start = 1'b1;
+          state_d   = ctrl.abort_run ? SEQ_DONE : SEQ_QUIESCE_LOW;
+        end
+      end
+
+      SEQ_QUIESCE_LOW: begin
+        if (run_abort) begin
+          state_d = SEQ_DONE;
+        end else if (!quiesce_ack_sync) begin
+          state_d = SEQ_QUIESCE;
+        end else if (wait_expired) begin
+          state_d = SEQ_DONE;
+          fault_set = 1'b1;
+          fault_set_result = RESULT_ACK_STUCK;
+        end
+      end
+
+      // An acknowledge in the cycle of an abort or an expiry wins
+      SEQ_QUIESCE: begin
+        if (quiesce_ack_sync) begin
+          state_d = SEQ_CLAMP;
+        end else if (run_abort) begin
+          state_d = SEQ_DONE;
+        end else if (wait_expired) begin
+          state_d = SEQ_DONE;
+          fault_set = 1'b1;
+          fault_set_result = RESULT_QUIESCE_TIMEOUT;
+        end
+      end
+
+      SEQ_CLAMP: begin
+        state_d = run_abort ? SEQ_EXIT : SEQ_SCAN_ENTRY;
+      end
+
+      SEQ_SCAN_ENTRY: begin
+        state_d = run_abort ? SEQ_EXIT : SEQ_TEST;
+      end
+
+      // The engine is still idle in the cycle of its start pulse, so an
+      // abort then waits a cycle for the engine to take the start and stop.
+      SEQ_TEST: begin
+        if (run_abort) begin
+          if (scan_seq_idle && !scan_start_q) begin
+            state_d = SEQ_EXIT;
+          end
+        end else if (scan_seq_done.valid) begin
+          engine_done_take = 1'b1;
+          state_d = SEQ_EXIT;
+        end
+      end
+
+      SEQ_EXIT: begin
+        if (!reset_done_sync) begin
+          state_d = SEQ_RESET_RAISE;
+        end else if (wait_expired) begin
+          state_d = SEQ_FAULTED;
+        end
+      end
+
+      SEQ_RESET_RAISE: begin
+        state_d = SEQ_RESET_HIGH;
+      end
+
+      SEQ_RESET_HIGH: begin
+        if (reset_done_sync) begin
+          state_d = SEQ_RESET_LOW;
+        end else if (wait_expired) begin
+          state_d = SEQ_FAULTED;
+        end
+      end
+
+      SEQ_RESET_LOW: begin
+        if (!reset_done_sync) begin
+          state_d = SEQ_RELEASE_CLAMP;
+        end else if (wait_expired) begin
+          state_d = SEQ_FAULTED;
+        end
+      end
+
+      SEQ_RELEASE_CLAMP: begin
+        state_d = SEQ_RELEASE;
+      end
+
+      SEQ_RELEASE: begin
+        if (!quiesce_ack_sync) begin
+          state_d = SEQ_DONE;
+        end else if (wait_expired) begin
+          state_d = SEQ_DONE;
+          fault_set = 1'b1;
+          fault_set_result = RESULT_ACK_STUCK;
+        end
+      end
+
+      SEQ_DONE: begin
+        state_d = SEQ_IDLE;
+        recovering_d = 1'b0;
+      end
+
+      // Resume from the values the guard holds
+      SEQ_RECOVERY: begin
+        if (guard_seq_state.ctrl.reset_req) begin
+          state_d = SEQ_RESET_HIGH;
+        end else if (guard_seq_state.ctrl.clamp) begin
+          state_d = SEQ_EXIT;
+        end else begin
+          state_d = SEQ_RELEASE_CLAMP;
+        end
+      end
+
+      SEQ_FAULTED: begin
+        recovering_d = 1'b0;
+        if (ctrl.recover) begin
+          state_d = SEQ_RECOVERY;
+          recovering_d = 1'b1;
+        end
+      end
+
+      default: begin
+        state_d = SEQ_START;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= SEQ_START;
+    end else if (state_en) begin
+      state_q <= state_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recovering_q <= 1'b0;
+    end else if (state_en) begin
+      recovering_q <= recovering_d;
+    end
+  end
+
+  // Count cycles of the current wait, saturating
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_count_q <= '0;
+    end else if (state_change) begin
+      wait_count_q <= '0;
+    end else if (state_en && (wait_count_q != WAIT_COUNT_MAX)) begin
+      wait_count_q <= wait_count_q + 1'b1;
+    end
+  end
+
+  // Latch an abort of the run in progress
+  always_comb begin
+    abort_d = abort_q;
+    abort_budget_d = abort_budget_q;
+    if (state_q == SEQ_IDLE) begin
+      abort_d = ctrl.start && ctrl.abort_run;
+      abort_budget_d = ctrl.abort_budget;
+    end else if (run_state && ctrl.abort_run && !abort_q) begin
+      abort_d = 1'b1;
+      abort_budget_d = ctrl.abort_budget;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+      abort_budget_q <= 1'b0;
+    end else if (state_en) begin
+      abort_q <= abort_d;
+      abort_budget_q <= abort_budget_d;
+    end
+  end
+
+  // Keep the engine's outcome
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_result_q <= RESULT_PASS;
+      fail_bitmap_q   <= '0;
+      diag_overflow_q <= 1'b0;
+    end else if (state_en && (run_start || engine_done_take)) begin
+      engine_result_q <= run_start ? RESULT_PASS : scan_seq_done.result;
+      fail_bitmap_q   <= run_start ? '0 : scan_seq_done.fail_bitmap;
+      diag_overflow_q <= run_start ? 1'b0 : scan_seq_done.diag_overflow;
+    end
+  end
+
+  // Keep the first timeout of the run
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_valid_q  <= 1'b0;
+      fault_result_q <= RESULT_PASS;
+    end else if (state_en) begin
+      if (state_q == SEQ_IDLE || state_q == SEQ_FAULTED) begin
+        fault_valid_q <= 1'b0;
+      end else if (fault_set && !fault_valid_q) begin
+        fault_valid_q  <= 1'b1;
+        fault_result_q <= fault_set_result;
+      end
+    end
+  end
+
+  // Pick the result of the run end
+  always_comb begin
+    if (state_d == SEQ_FAULTED) begin
+      end_result = RESULT_RESET_TIMEOUT;
+    end else if (fault_set) begin
+      end_result = fault_set_result;
+    end else if (fault_valid_q) begin
+      end_result = fault_result_q;
+    end else if (abort_d) begin
+      end_result = abort_budget_d ? RESULT_BUDGET : RESULT_ABORTED;
+    end else if (recovering_q) begin
+      end_result = RESULT_RECOVERED;
+    end else begin
+      end_result = engine_result_q;
+    end
+  end
+
+  // Report the run end once, in the cycle the port shows its final values
+  assign done_d = state_change && (state_d == SEQ_DONE ||
+      (state_d == SEQ_FAULTED && state_q != SEQ_START));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_pending_q <= 1'b0;
+      end_result_q   <= RESULT_PASS;
+    end else begin
+      done_pending_q <= done_d;
+      if (done_d) begin
+        end_result_q <= end_result;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q <= '0;
+    end else begin
+      done_q.valid <= done_pending_q;
+      if (done_pending_q) begin
+        done_q.result <= end_result_q;
+        done_q.fail_bitmap <= fail_bitmap_q;
+        done_q.diag_overflow <= diag_overflow_q;
+      end
+    end
+  end
+
+  // Let the scan engine start once scan entry is done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_start_q <= 1'b0;
+    end else begin
+      scan_start_q <= state_change && (state_q == SEQ_SCAN_ENTRY) && (state_d == SEQ_TEST);
+    end
+  end
+
+  assign seq_scan_start = scan_start_q;
+  assign seq_scan_abort = (state_q == SEQ_TEST) && run_abort;
+
+  // Drive the next partition-facing values
+  assign held_ctrl = guard_seq_state.ctrl;
+
+  always_comb begin
+    seq_guard_ctrl = PART_CTRL_MISSION;
+    case (state_q)
+      SEQ_START, SEQ_FAULTED: begin
+        seq_guard_ctrl = held_ctrl;
+      end
+      SEQ_QUIESCE: begin
+        seq_guard_ctrl.quiesce_req = 1'b1;
+      end
+      SEQ_CLAMP: begin
+        seq_guard_ctrl.quiesce_req = 1'b1;
+        seq_guard_ctrl.clamp = 1'b1;
+      end
+      SEQ_SCAN_ENTRY, SEQ_EXIT: begin
+        seq_guard_ctrl.quiesce_req = 1'b1;
+        seq_guard_ctrl.clamp = 1'b1;
+        seq_guard_ctrl.cg_en = '0;
+      end
+      SEQ_TEST: begin
+        seq_guard_ctrl.quiesce_req = 1'b1;
+        seq_guard_ctrl.clamp = 1'b1;
+        seq_guard_ctrl.scan_en = scan_seq_ctrl.scan_en;
+        seq_guard_ctrl.tp_en = scan_seq_ctrl.tp_en;
+        seq_guard_ctrl.cg_en = scan_seq_ctrl.cg_en;
+      end
+      SEQ_RESET_RAISE: begin
+        seq_guard_ctrl.quiesce_req = 1'b1;
+        seq_guard_ctrl.clamp = 1'b1;
+        seq_guard_ctrl.reset_req = 1'b1;
+        seq_guard_ctrl.cg_en = '0;
+      end
+      SEQ_RESET_HIGH: begin
+        seq_guard_ctrl.quiesce_req = 1'b1;
+        seq_guard_ctrl.clamp = 1'b1;
+        seq_guard_ctrl.reset_req = 1'b1;
+      end
+      SEQ_RESET_LOW: begin
+        seq_guard_ctrl.quiesce_req = 1'b1;
+        seq_guard_ctrl.clamp = 1'b1;
+      end
+      SEQ_RELEASE_CLAMP: begin
+        seq_guard_ctrl.quiesce_req = 1'b1;
+      end
+      SEQ_RECOVERY: begin
+        seq_guard_ctrl.quiesce_req = held_ctrl.quiesce_req;
+        seq_guard_ctrl.clamp = held_ctrl.clamp;
+        seq_guard_ctrl.reset_req = held_ctrl.reset_req;
+        seq_guard_ctrl.cg_en = held_ctrl.cg_en;
+      end
+      default: begin
+        seq_guard_ctrl = PART_CTRL_MISSION;
+      end
+    endcase
+  end
+
+  // Flags for the guard
+  always_comb begin
+    seq_guard_flags = '{out_of_service: 1'b0, faulted: 1'b0, fault_code: RESULT_PASS};
+    case (state_q)
+      SEQ_START: begin
+        seq_guard_flags = guard_seq_state.flags;
+      end
+      SEQ_CLAMP, SEQ_SCAN_ENTRY, SEQ_TEST, SEQ_EXIT, SEQ_RESET_RAISE, SEQ_RESET_HIGH,
+          SEQ_RESET_LOW, SEQ_RELEASE_CLAMP, SEQ_RECOVERY: begin
+        seq_guard_flags.out_of_service = 1'b1;
+      end
+      SEQ_FAULTED: begin
+        seq_guard_flags = '{
+            out_of_service: 1'b1,
+            faulted: 1'b1,
+            fault_code: RESULT_RESET_TIMEOUT
+        };
+      end
+      default: begin
+        seq_guard_flags.out_of_service = 1'b0;
+      end
+    endcase
+  end
+
+  // Fields handled elsewhere in the slice
+  assign unused_inputs = ^{
+    ctrl.hold,
+    ctrl.rerun_grant,
+    ctrl.record_credit,
+    glb_cfg.rerun_limit,
+    glb_cfg.log_stall_limit,
+    scan_seq_ctrl.clamp,
+    scan_seq_ctrl.reset_req,
+    scan_seq_ctrl.quiesce_req
+  };
+
+  // Status for the slice
+  assign seq_status.busy = ((state_q != SEQ_START) && (state_q != SEQ_IDLE) &&
+      (state_q != SEQ_FAULTED)) || done_pending_q;
+  assign seq_status.out_of_service = guard_seq_state.flags.out_of_service;
+  assign seq_status.guarded = (state_q == SEQ_START) && guard_seq_state.flags.out_of_service;
+  assign seq_status.recovering = recovering_q;
+  assign seq_status.faulted = guard_seq_state.flags.faulted;
+  assign seq_status.done = done_q;
+
+endmodule
