@@ -3,6 +3,7 @@
 package blh_pkg;
 
   import blh_build_pkg::*;
+  export blh_build_pkg::*;
 
   // Build-derived sizes
   localparam int unsigned PART_W = (NUM_PARTITIONS > 1) ? $clog2(NUM_PARTITIONS) : 1;
