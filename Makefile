@@ -9,16 +9,37 @@ CHK_LIST := rtl/blh_chk.f
 WAIVERS := rtl/lint_waivers.vlt
 BUILD_DIR := build
 
-# Tests run by make test, each as NAME or NAME:BUILD
-TESTS ?= \
+# Common-block testbenches, each as NAME or NAME:BUILD
+COMMON_TESTS ?= \
 	blh_fifo_tb \
+	blh_fifo_tb:large \
 	blh_rr_arb_tb \
 	blh_ram_1p_tb \
+	blh_ram_1p_tb:large \
 	blh_reset_ctrl_tb \
 	blh_pipe_tb
+
+# Test targets run by make test
+TEST_TARGETS ?= \
+	test-common \
+	test-model \
+	test-access \
+	test-sched \
+	test-diag \
+	test-part-seq \
+	test-fabric \
+	test-slice-units \
+	test-slice \
+	test-top
+
+# Test targets that fail today, each listed in the README's known issues
+KNOWN_FAILING ?=
+
 SEED ?= 1
 
 NUM_CORES ?= $(shell nproc)
+MUTANT_UNITS ?= fabric
+
 
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
@@ -43,7 +64,11 @@ $(LINT_SLANG): lint-slang-%:
 
 # Run the self-checking tests
 test:
-	SEED=$(SEED) scripts/run_tests.sh $(TESTS)
+	KNOWN_FAILING="$(KNOWN_FAILING)" scripts/run_targets.sh $(TEST_TARGETS)
+
+.PHONY: test-common
+test-common:
+	SEED=$(SEED) scripts/run_tests.sh $(COMMON_TESTS)
 
 # Elaborate each build in Yosys and reject latches, loops and bad drivers
 elab: $(ELAB)
@@ -56,14 +81,9 @@ $(ELAB): elab-%:
 	  || { tail -n 25 $(BUILD_DIR)/elab/$*/yosys.log; exit 1; }
 	@echo "=== elab $* build: clean, report in $(BUILD_DIR)/elab/$*/stat.txt"
 
-# Apply the mutant table
+# Run the mutant table for the units whose own tests pass
 mutants:
-	@if [[ -f scripts/run_mutants.sh ]]; then \
-	  bash scripts/run_mutants.sh; \
-	else \
-	  echo "mutants: scripts/run_mutants.sh is missing, so no mutant was run"; \
-	  exit 1; \
-	fi
+	python3 scripts/mutants.py run --units "$(MUTANT_UNITS)"
 
 # Synthesize each build with the OpenROAD flow, stopping after synthesis
 synth: $(SYNTH)
@@ -75,3 +95,6 @@ $(SYNTH): synth-%:
 
 clean:
 	rm -rf $(BUILD_DIR) obj_dir
+
+# Unit and top-level test fragments
+include $(sort $(wildcard dv/*/*.mk dv/*/*/*.mk))

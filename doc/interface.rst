@@ -641,7 +641,7 @@ writes need all four strobes. Reads return the committed shadow contents.
 Lock
 ~~~~
 
-Writing ``LOCK_KEY`` (4C4F434Bh) to ``LOCK`` sets the lock, and only ``por_n``
+Writing ``LOCK_KEY`` (4C4F434Bh) with all four strobes to ``LOCK`` sets the lock, and only ``por_n``
 or ``rst_n`` clears it. Once locked, writes to configuration registers (marked
 C in the map) are refused on both ports, and the TAP cannot write at all.
 Tables, ``EXPECTED_CRC``, ``UPDATE_MASK``, commands, ``IRQ_STATUS``,
@@ -701,9 +701,12 @@ Offset  Name             Type Fields
 ``IRQ_STATUS`` bits are set by their events and cleared by writing 1. A set
 and a clear of one bit in the same cycle leave it set. ``irq`` is high while
 any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both 1. The timer counts
-``clk`` cycles and restarts when ``TIMER_PERIOD`` is written. An ``ATE_OWNER``
+``clk`` cycles and restarts when a write changes ``TIMER_PERIOD``. An ``ATE_OWNER``
 write is refused while the partition it names, or the one it replaces, is
-running. ``FAILLOG_POP`` on an empty log has no effect. ``FAILLOG_STATUS``
+running, whether or not its enable bit is set, and an owner that names a
+partition beyond the build's count acts as disabled. ``FAILLOG_POP`` on an
+empty log has no effect, and pops from both masters in one cycle remove two
+records. ``FAILLOG_STATUS``
 saturates its dropped count at FFFFh.
 
 Partition window at 1000h + 100h × p:
@@ -747,7 +750,10 @@ Offset  Part         Fields
                      [24:21] hold_threshold; writing commits the entry
 ======= ============ =====================================================
 
-Offsets 14h to 1Fh of an entry are unmapped.
+Offsets 14h to 1Fh of an entry are unmapped. ``CONTROL`` bits 31 to 25 are
+stored, read back and covered by the CRC. The ``ATE.base`` field keeps both
+bits in both builds, so a base the build cannot hold is a configuration
+error.
 
 TAP
 ---
@@ -777,7 +783,10 @@ Bits        Shifted in (update)                   Captured (status)
 [49:18]     write data                            read data of the last read
 =========== ===================================== ===========================
 
-A TAP write uses all four byte strobes. Error is set for the same cases that
+A TAP write uses all four byte strobes. A TAP access that meets an APB
+access in one cycle waits one cycle, except when both are writes, which land
+together as described under `Register access`_. An access already taken by
+the core side when a warm reset begins is carried out after the reset. Error is set for the same cases that
 give ``PSLVERR`` on APB, and for any TAP write once the lock is set. While the
 internal warm reset is asserted, status reports core in reset, and an update
 completes at once with error set and no effect. ``trst_n`` in mid-access

@@ -1,0 +1,215 @@
+// Register access unit
+
+module blh_access
+  import blh_build_pkg::*;
+  import blh_pkg::*;
+  import blh_access_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic guard_freeze,
+
+    // APB4
+    input  logic                PSEL,
+    input  logic                PENABLE,
+    input  logic                PWRITE,
+    input  logic [  ADDR_W-1:0] PADDR,
+    input  logic [  DATA_W-1:0] PWDATA,
+    input  logic [DATA_W/8-1:0] PSTRB,
+    input  logic [         2:0] PPROT,
+    output logic [  DATA_W-1:0] PRDATA,
+    output logic                PREADY,
+    output logic                PSLVERR,
+
+    // TAP
+    input  logic tck,
+    input  logic tms,
+    input  logic tdi,
+    output logic tdo,
+    output logic tdo_en,
+    input  logic trst_n,
+
+    // Scheduler
+    output blh_sched_cfg_t access_sched_cfg,
+    output blh_sw_cmd_t    access_sched_cmd,
+    input  blh_snap_req_t  sched_access_snap_req,
+    output logic           access_sched_snap_ready,
+    output blh_snap_rsp_t  access_sched_snap_rsp,
+
+    // Fabric
+    output blh_snap_word_t                  access_fabric_snap_word,
+    output blh_glb_cfg_t                    access_fabric_glb_cfg,
+    output blh_ate_owner_t [NUM_GROUPS-1:0] access_fabric_ate_owner,
+    input  blh_table_req_t                  fabric_access_table_req,
+    output logic                            access_fabric_table_ready,
+    output blh_table_rsp_t                  access_fabric_table_rsp,
+
+    // Status
+    input blh_sched_status_t sched_access_status,
+    input blh_slice_status_t [NUM_PARTITIONS-1:0] fabric_access_status,
+
+    // Diag
+    input  blh_log_status_t                       diag_access_log,
+    output logic                                  access_diag_log_pop,
+    input  blh_irq_t                              diag_access_irq,
+    output blh_irq_t                              access_diag_irq_clear,
+    output blh_irq_t                              access_diag_irq_enable,
+    input  blh_part_result_t [NUM_PARTITIONS-1:0] diag_access_result
+);
+
+  blh_reg_req_t apb_req;
+  logic apb_grant;
+  logic apb_write_error;
+  blh_reg_req_t tap_req;
+  logic tap_grant;
+  logic tap_write_error;
+  blh_reg_rsp_t read_rsp;
+
+  logic regacc_update;
+  logic [REGACC_W-1:0] regacc_shift;
+  logic [REGACC_W-1:0] regacc_status;
+
+  logic snap_busy;
+  logic [PART_W-1:0] snap_partition;
+  blh_run_cfg_t cfg_run[NUM_PARTITIONS];
+  logic [DATA_W-1:0] cfg_expected_crc[NUM_PARTITIONS];
+  logic [ATE_BASE_W-1:0] cfg_ate_base[NUM_PARTITIONS];
+
+  logic rf_table_enable;
+  logic rf_table_write;
+  logic [TABLE_ADDR_W-1:0] rf_table_addr;
+  blh_table_entry_t rf_table_write_data;
+  logic snap_shadow_enable;
+  logic [TABLE_ADDR_W-1:0] snap_shadow_addr;
+  logic shadow_enable;
+  logic [TABLE_ADDR_W-1:0] shadow_addr;
+  blh_table_entry_t shadow_read_data;
+
+  logic unused_prot;
+
+  // Protection is ignored
+  assign unused_prot = ^PPROT;
+
+  // APB port
+  blh_apb_slave u_apb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .guard_freeze   (guard_freeze),
+      .PSEL           (PSEL),
+      .PENABLE        (PENABLE),
+      .PWRITE         (PWRITE),
+      .PADDR          (PADDR),
+      .PWDATA         (PWDATA),
+      .PSTRB          (PSTRB),
+      .PRDATA         (PRDATA),
+      .PREADY         (PREADY),
+      .PSLVERR        (PSLVERR),
+      .apb_req        (apb_req),
+      .apb_grant      (apb_grant),
+      .apb_write_error(apb_write_error),
+      .read_rsp       (read_rsp)
+  );
+
+  // TAP and its handshake into the core
+  blh_tap_ctrl u_tap (
+      .tck          (tck),
+      .trst_n       (trst_n),
+      .tms          (tms),
+      .tdi          (tdi),
+      .tdo          (tdo),
+      .tdo_en       (tdo_en),
+      .regacc_update(regacc_update),
+      .regacc_shift (regacc_shift),
+      .regacc_status(regacc_status)
+  );
+
+  blh_tap_bridge u_bridge (
+      .tck            (tck),
+      .trst_n         (trst_n),
+      .regacc_update  (regacc_update),
+      .regacc_shift   (regacc_shift),
+      .regacc_status  (regacc_status),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .guard_freeze   (guard_freeze),
+      .tap_req        (tap_req),
+      .tap_grant      (tap_grant),
+      .tap_write_error(tap_write_error),
+      .read_rsp       (read_rsp)
+  );
+
+  // Registers
+  blh_regfile u_regfile (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .guard_freeze           (guard_freeze),
+      .apb_req                (apb_req),
+      .apb_grant              (apb_grant),
+      .apb_write_error        (apb_write_error),
+      .tap_req                (tap_req),
+      .tap_grant              (tap_grant),
+      .tap_write_error        (tap_write_error),
+      .read_rsp               (read_rsp),
+      .snap_busy              (snap_busy),
+      .snap_partition         (snap_partition),
+      .table_enable           (rf_table_enable),
+      .table_write            (rf_table_write),
+      .table_addr             (rf_table_addr),
+      .table_write_data       (rf_table_write_data),
+      .table_read_data        (shadow_read_data),
+      .cfg_run                (cfg_run),
+      .cfg_expected_crc       (cfg_expected_crc),
+      .cfg_ate_base           (cfg_ate_base),
+      .access_sched_cfg       (access_sched_cfg),
+      .access_sched_cmd       (access_sched_cmd),
+      .access_fabric_glb_cfg  (access_fabric_glb_cfg),
+      .access_fabric_ate_owner(access_fabric_ate_owner),
+      .access_diag_irq_clear  (access_diag_irq_clear),
+      .access_diag_irq_enable (access_diag_irq_enable),
+      .access_diag_log_pop    (access_diag_log_pop),
+      .sched_access_status    (sched_access_status),
+      .fabric_access_status   (fabric_access_status),
+      .diag_access_log        (diag_access_log),
+      .diag_access_irq        (diag_access_irq),
+      .diag_access_result     (diag_access_result)
+  );
+
+  // Shadow table, the register ports never use it while a snapshot copies
+  assign shadow_enable = rf_table_enable || snap_shadow_enable;
+  assign shadow_addr   = snap_shadow_enable ? snap_shadow_addr : rf_table_addr;
+
+  blh_ram_1p #(
+      .DEPTH(TABLE_DEPTH),
+      .WIDTH(TABLE_ENTRY_W)
+  ) u_shadow_ram (
+      .clk       (clk),
+      .enable    (shadow_enable),
+      .write_en  (rf_table_write && !snap_shadow_enable),
+      .addr      (shadow_addr),
+      .write_data(rf_table_write_data),
+      .read_data (shadow_read_data)
+  );
+
+  // Snapshot engine and active table
+  blh_snapshot u_snapshot (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .sched_access_snap_req    (sched_access_snap_req),
+      .access_sched_snap_ready  (access_sched_snap_ready),
+      .access_sched_snap_rsp    (access_sched_snap_rsp),
+      .access_fabric_snap_word  (access_fabric_snap_word),
+      .cfg_run                  (cfg_run),
+      .cfg_expected_crc         (cfg_expected_crc),
+      .cfg_ate_base             (cfg_ate_base),
+      .cfg_ate_owner            (access_fabric_ate_owner),
+      .snap_busy                (snap_busy),
+      .snap_partition           (snap_partition),
+      .shadow_enable            (snap_shadow_enable),
+      .shadow_addr              (snap_shadow_addr),
+      .shadow_read_data         (shadow_read_data),
+      .fabric_access_table_req  (fabric_access_table_req),
+      .access_fabric_table_ready(access_fabric_table_ready),
+      .access_fabric_table_rsp  (access_fabric_table_rsp)
+  );
+
+endmodule

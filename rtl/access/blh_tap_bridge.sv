@@ -1,0 +1,206 @@
+// TCK to core register-access handshake
+
+module blh_tap_bridge
+  import blh_build_pkg::*;
+  import blh_pkg::*;
+  import blh_access_pkg::*;
+(
+    // TCK side
+    input  logic                tck,
+    input  logic                trst_n,
+    input  logic                regacc_update,
+    input  logic [REGACC_W-1:0] regacc_shift,
+    output logic [REGACC_W-1:0] regacc_status,
+
+    // Core side
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         guard_freeze,
+    output blh_reg_req_t tap_req,
+    input  logic         tap_grant,
+    input  logic         tap_write_error,
+    input  blh_reg_rsp_t read_rsp
+);
+
+  typedef enum logic [1:0] {
+    CORE_IDLE,
+    CORE_ISSUE,
+    CORE_READ,
+    CORE_ACK
+  } core_state_e;
+
+  // TCK side state
+  logic core_active_tck;
+  logic ack_tck;
+  logic req_q;
+  logic busy;
+  logic update_valid;
+  logic start;
+  logic refuse;
+  logic complete;
+  logic done_q;
+  logic error_q;
+  logic [DATA_W-1:0] rdata_q;
+  logic req_write_q;
+  logic [ADDR_W-1:0] req_addr_q;
+  logic [DATA_W-1:0] req_wdata_q;
+
+  // Core side state
+  logic core_active_q;
+  logic req_clk;
+  logic ack_q;
+  core_state_e core_state_q;
+  logic rsp_error_q;
+  logic [DATA_W-1:0] rsp_rdata_q;
+
+  // Bring the core state and the acknowledge into TCK. The acknowledge
+  // synchronizer resets to 1, so after trst_n the TAP waits for the core to
+  // show its real acknowledge before it starts another access.
+  blh_sync #(
+      .STAGES(2),
+      .RESET_VALUE(1'b0)
+  ) u_core_active_sync (
+      .clk     (tck),
+      .rst_n   (trst_n),
+      .async_in(core_active_q),
+      .sync_out(core_active_tck)
+  );
+
+  blh_sync #(
+      .STAGES(2),
+      .RESET_VALUE(1'b1)
+  ) u_ack_sync (
+      .clk     (tck),
+      .rst_n   (trst_n),
+      .async_in(ack_q),
+      .sync_out(ack_tck)
+  );
+
+  // Start, refuse or ignore an update
+  assign busy = req_q || ack_tck;
+  assign update_valid = regacc_update && !busy &&
+      (regacc_shift[REGACC_OP_W-1:0] == REGACC_READ ||
+       regacc_shift[REGACC_OP_W-1:0] == REGACC_WRITE);
+  assign start = update_valid && core_active_tck;
+  assign refuse = update_valid && !core_active_tck;
+  assign complete = req_q && ack_tck;
+
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      req_q   <= 1'b0;
+      done_q  <= 1'b0;
+      error_q <= 1'b0;
+      rdata_q <= '0;
+    end else begin
+      if (start) begin
+        req_q <= 1'b1;
+      end else if (complete) begin
+        req_q <= 1'b0;
+      end
+      if (start) begin
+        done_q  <= 1'b0;
+        error_q <= 1'b0;
+      end else if (refuse) begin
+        done_q  <= 1'b1;
+        error_q <= 1'b1;
+      end else if (complete) begin
+        done_q  <= 1'b1;
+        error_q <= rsp_error_q;
+      end
+      if (complete && !req_write_q) begin
+        rdata_q <= rsp_rdata_q;
+      end
+    end
+  end
+
+  // Bundled request data has no reset, so trst_n never changes it while
+  // the core side may still be sampling it
+  always_ff @(posedge tck) begin
+    if (start) begin
+      req_write_q <= (regacc_shift[REGACC_OP_W-1:0] == REGACC_WRITE);
+      req_addr_q  <= regacc_shift[REGACC_ADDR_LSB+:ADDR_W];
+      req_wdata_q <= regacc_shift[REGACC_DATA_LSB+:DATA_W];
+    end
+  end
+
+  always_comb begin
+    regacc_status = '0;
+    regacc_status[0] = done_q;
+    regacc_status[1] = error_q;
+    regacc_status[2] = !core_active_tck;
+    regacc_status[3] = busy;
+    regacc_status[REGACC_DATA_LSB+:DATA_W] = rdata_q;
+  end
+
+  // Core state seen by the TAP
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_active_q <= 1'b0;
+    end else begin
+      core_active_q <= !guard_freeze;
+    end
+  end
+
+  blh_sync #(
+      .STAGES(2),
+      .RESET_VALUE(1'b0)
+  ) u_req_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .async_in(req_q),
+      .sync_out(req_clk)
+  );
+
+  // Core side of the handshake
+  always_comb begin
+    tap_req = '0;
+    tap_req.valid = (core_state_q == CORE_ISSUE);
+    tap_req.write = req_write_q;
+    tap_req.addr = req_addr_q;
+    tap_req.wdata = req_wdata_q;
+    tap_req.strb = '1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_state_q <= CORE_IDLE;
+      ack_q <= 1'b0;
+      rsp_error_q <= 1'b0;
+      rsp_rdata_q <= '0;
+    end else begin
+      case (core_state_q)
+        CORE_IDLE: begin
+          if (req_clk) begin
+            core_state_q <= CORE_ISSUE;
+          end
+        end
+        CORE_ISSUE: begin
+          if (tap_grant) begin
+            if (req_write_q) begin
+              rsp_error_q <= tap_write_error;
+              ack_q <= 1'b1;
+              core_state_q <= CORE_ACK;
+            end else begin
+              core_state_q <= CORE_READ;
+            end
+          end
+        end
+        CORE_READ: begin
+          if (read_rsp.valid && read_rsp.tap) begin
+            rsp_error_q <= read_rsp.error;
+            rsp_rdata_q <= read_rsp.rdata;
+            ack_q <= 1'b1;
+            core_state_q <= CORE_ACK;
+          end
+        end
+        default: begin
+          if (!req_clk) begin
+            ack_q <= 1'b0;
+            core_state_q <= CORE_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+endmodule

@@ -1,0 +1,259 @@
+// Access unit checker
+
+module blh_access_chk
+  import blh_build_pkg::*;
+  import blh_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic guard_freeze,
+
+    // APB4
+    input logic              PSEL,
+    input logic              PENABLE,
+    input logic              PWRITE,
+    input logic [DATA_W-1:0] PRDATA,
+    input logic              PREADY,
+    input logic              PSLVERR,
+    input logic              apb_grant,
+
+    // Snapshot
+    input logic                            snap_busy,
+    input logic           [    PART_W-1:0] snap_partition,
+    input logic           [          15:8] apb_addr,
+    input logic           [          15:8] tap_addr,
+    input logic                            tap_grant,
+    input logic                            shadow_write,
+    input blh_run_cfg_t                    snap_cfg_view,
+    input logic           [    DATA_W-1:0] snap_crc_view,
+    input blh_snap_req_t                   sched_access_snap_req,
+    input logic                            access_sched_snap_ready,
+    input logic                            snap_rsp_valid,
+    input logic                            snap_word_valid,
+    input blh_table_req_t                  fabric_access_table_req,
+    input logic                            access_fabric_table_ready,
+    input logic                            table_rsp_valid,
+    input logic           [    PART_W-1:0] table_rsp_partition,
+    input logic           [INTERVAL_W-1:0] table_rsp_entry,
+
+    // TAP handshake
+    input logic                   tck,
+    input logic                   trst_n,
+    input logic                   bridge_req,
+    input logic                   bridge_ack_tck,
+    input logic [ADDR_W+DATA_W:0] bridge_request_data,
+    input logic                   bridge_req_clk,
+    input logic                   bridge_ack,
+    input logic [       DATA_W:0] bridge_response_data
+);
+
+  localparam logic [3:0] WINDOW_SPACE = 4'h1;
+  localparam int unsigned TABLE_RSP_LATENCY = 2;
+
+  logic reset_active;
+  logic tck_reset_active;
+  logic apb_window_hit;
+  logic tap_window_hit;
+  logic req_taken_q;
+
+  // Sample the resets through nets of their own, so lint does not take the
+  // checker for a synchronous user of the block's asynchronous resets.
+  assign reset_active = !rst_n;
+  assign tck_reset_active = !trst_n;
+
+  assign apb_window_hit = apb_addr[15] ||
+      (apb_addr[15:12] == WINDOW_SPACE && apb_addr[11:8] == 4'(snap_partition));
+  assign tap_window_hit = tap_addr[15] ||
+      (tap_addr[15:12] == WINDOW_SPACE && tap_addr[11:8] == 4'(snap_partition));
+
+  // APB data and error only with PREADY
+  apb_data_only_with_ready :
+  assert property (@(posedge clk) disable iff (reset_active) !PREADY |-> PRDATA == '0 && !PSLVERR);
+
+  apb_ready_in_access_phase :
+  assert property (@(posedge clk) disable iff (reset_active) PREADY |-> PSEL && PENABLE);
+
+  apb_ready_low_in_freeze :
+  assert property (@(posedge clk) disable iff (reset_active) guard_freeze |-> !PREADY);
+
+  // Fixed waits after the grant
+  apb_write_one_wait :
+  assert property (@(posedge clk) disable iff (reset_active)
+      PSEL && PENABLE && PWRITE && apb_grant |=> PREADY || guard_freeze);
+
+  apb_read_two_waits :
+  assert property (@(posedge clk) disable iff (reset_active)
+      PSEL && PENABLE && !PWRITE && apb_grant |=> !PREADY ##1 (PREADY || guard_freeze));
+
+  // Nothing reaches the snapshot's shadow state while it copies
+  snapshot_holds_apb :
+  assert property (@(posedge clk) disable iff (reset_active)
+      snap_busy && apb_grant |-> !apb_window_hit);
+
+  snapshot_holds_tap :
+  assert property (@(posedge clk) disable iff (reset_active)
+      snap_busy && tap_grant |-> !tap_window_hit);
+
+  snapshot_no_shadow_write :
+  assert property (@(posedge clk) disable iff (reset_active) snap_busy |-> !shadow_write);
+
+  snapshot_config_stable :
+  assert property (@(posedge clk) disable iff (reset_active) snap_busy && $past(
+      snap_busy
+  ) |-> $stable(
+      snap_cfg_view
+  ) && $stable(
+      snap_crc_view
+  ));
+
+  // Snapshot stream order
+  snapshot_response_after_words :
+  assert property (@(posedge clk) disable iff (reset_active) snap_rsp_valid |-> !snap_word_valid);
+
+  snapshot_words_only_while_busy :
+  assert property (@(posedge clk) disable iff (reset_active) snap_word_valid |-> $past(snap_busy));
+
+  snapshot_request_held :
+  assume property (@(posedge clk) disable iff (reset_active)
+      sched_access_snap_req.valid && !access_sched_snap_ready |=>
+      sched_access_snap_req.valid && $stable(
+      sched_access_snap_req.partition
+  ));
+
+  // Prefetch replies at a fixed latency
+  table_reply_latency :
+  assert property (@(posedge clk) disable iff (reset_active)
+      fabric_access_table_req.valid && access_fabric_table_ready |->
+      ##TABLE_RSP_LATENCY table_rsp_valid &&
+      table_rsp_partition == $past(
+      fabric_access_table_req.partition, TABLE_RSP_LATENCY
+  ) && table_rsp_entry == $past(
+      fabric_access_table_req.entry, TABLE_RSP_LATENCY
+  ));
+
+  table_request_held :
+  assume property (@(posedge clk) disable iff (reset_active)
+      fabric_access_table_req.valid && !access_fabric_table_ready |=>
+      fabric_access_table_req.valid && $stable(
+      fabric_access_table_req.partition
+  ) && $stable(
+      fabric_access_table_req.entry
+  ));
+
+  // Four-phase rules on the TCK side
+  bridge_req_rises_after_idle :
+  assert property (@(posedge tck) disable iff (tck_reset_active) $rose(
+      bridge_req
+  ) |-> !$past(
+      bridge_ack_tck
+  ));
+
+  bridge_req_held_until_ack :
+  assert property (@(posedge tck) disable iff (tck_reset_active)
+      bridge_req && !bridge_ack_tck |=> bridge_req);
+
+  bridge_req_falls_on_ack :
+  assert property (@(posedge tck) disable iff (tck_reset_active) $fell(
+      bridge_req
+  ) |-> $past(
+      bridge_ack_tck
+  ));
+
+  bridge_request_data_stable :
+  assert property (@(posedge tck) disable iff (tck_reset_active) bridge_req && $past(
+      bridge_req
+  ) |-> $stable(
+      bridge_request_data
+  ));
+
+  // Remember a request the core has taken, because the core completes it
+  // even when trst_n drops the request before the acknowledge
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_taken_q <= 1'b0;
+    end else if (bridge_ack) begin
+      req_taken_q <= 1'b0;
+    end else if (bridge_req_clk) begin
+      req_taken_q <= 1'b1;
+    end
+  end
+
+  // Four-phase rules on the core side
+  bridge_ack_rises_on_req :
+  assert property (@(posedge clk) disable iff (reset_active) $rose(
+      bridge_ack
+  ) |-> $past(
+      req_taken_q
+  ) || $past(
+      bridge_req_clk
+  ));
+
+  bridge_ack_held_while_req :
+  assert property (@(posedge clk) disable iff (reset_active)
+      bridge_ack && bridge_req_clk |=> bridge_ack);
+
+  bridge_ack_falls_after_req :
+  assert property (@(posedge clk) disable iff (reset_active) $fell(
+      bridge_ack
+  ) |-> !$past(
+      bridge_req_clk
+  ));
+
+  bridge_response_data_stable :
+  assert property (@(posedge clk) disable iff (reset_active) bridge_ack && $past(
+      bridge_ack
+  ) |-> $stable(
+      bridge_response_data
+  ));
+
+  // Cases worth seeing
+  apb_held_by_snapshot :
+  cover property (@(posedge clk) disable iff (reset_active)
+      snap_busy && PSEL && PENABLE && apb_window_hit);
+
+  prefetch_waits_on_snapshot :
+  cover property (@(posedge clk) disable iff (reset_active)
+      fabric_access_table_req.valid && !access_fabric_table_ready);
+
+  same_cycle_writes :
+  cover property (@(posedge clk) disable iff (reset_active) apb_grant && tap_grant);
+
+endmodule
+
+bind blh_access blh_access_chk access_chk (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .guard_freeze             (guard_freeze),
+    .PSEL                     (PSEL),
+    .PENABLE                  (PENABLE),
+    .PWRITE                   (PWRITE),
+    .PRDATA                   (PRDATA),
+    .PREADY                   (PREADY),
+    .PSLVERR                  (PSLVERR),
+    .apb_grant                (apb_grant),
+    .snap_busy                (snap_busy),
+    .snap_partition           (snap_partition),
+    .apb_addr                 (apb_req.addr[15:8]),
+    .tap_addr                 (tap_req.addr[15:8]),
+    .tap_grant                (tap_grant),
+    .shadow_write             (rf_table_enable && rf_table_write),
+    .snap_cfg_view            (cfg_run[snap_partition]),
+    .snap_crc_view            (cfg_expected_crc[snap_partition]),
+    .sched_access_snap_req    (sched_access_snap_req),
+    .access_sched_snap_ready  (access_sched_snap_ready),
+    .snap_rsp_valid           (access_sched_snap_rsp.valid),
+    .snap_word_valid          (access_fabric_snap_word.valid),
+    .fabric_access_table_req  (fabric_access_table_req),
+    .access_fabric_table_ready(access_fabric_table_ready),
+    .table_rsp_valid          (access_fabric_table_rsp.valid),
+    .table_rsp_partition      (access_fabric_table_rsp.partition),
+    .table_rsp_entry          (access_fabric_table_rsp.entry),
+    .tck                      (tck),
+    .trst_n                   (trst_n),
+    .bridge_req               (u_bridge.req_q),
+    .bridge_ack_tck           (u_bridge.ack_tck),
+    .bridge_request_data      ({u_bridge.req_write_q, u_bridge.req_addr_q, u_bridge.req_wdata_q}),
+    .bridge_req_clk           (u_bridge.req_clk),
+    .bridge_ack               (u_bridge.ack_q),
+    .bridge_response_data     ({u_bridge.rsp_error_q, u_bridge.rsp_rdata_q})
+);
