@@ -1,0 +1,97 @@
+// Partition model definitions
+
+package blh_tb_part_pkg;
+
+  import blh_build_pkg::*;
+
+  localparam int unsigned TB_CHAIN_IDX_W = (NUM_CHAINS > 1) ? $clog2(NUM_CHAINS) : 1;
+  localparam int unsigned TB_POSITION_W = (MAX_CHAIN_LEN > 1) ? $clog2(MAX_CHAIN_LEN) : 1;
+  localparam int unsigned TB_LENGTH_W = $clog2(MAX_CHAIN_LEN + 1);
+  localparam int unsigned MISSION_BUS_W = 32;
+  localparam int unsigned DEFECT_SLOTS = 4;
+
+  // Partition kinds behind the shell
+  localparam int unsigned KIND_GENERIC = 0;
+  localparam int unsigned KIND_SAMPLE = 1;
+
+  // Four-phase responder behaviour, used for the fence and the reset controller
+  typedef struct packed {
+    logic [15:0] rise_latency;
+    logic [15:0] fall_latency;
+    logic never_rise;
+    logic never_fall;
+    logic stuck_high;
+  } blh_tb_handshake_knobs_t;
+
+  // One inverted capture of flop (chain, position) in one capture window
+  typedef struct packed {
+    logic enable;
+    logic [TB_CHAIN_IDX_W-1:0] chain;
+    logic [TB_POSITION_W-1:0] position;
+    logic [31:0] window;
+  } blh_tb_defect_t;
+
+  // Everything a test can set on one partition
+  typedef struct packed {
+    blh_tb_handshake_knobs_t fence;
+    blh_tb_handshake_knobs_t reset;
+    logic [TB_LENGTH_W-1:0] chain_len;
+    logic [NUM_CHAINS-1:0] x_chains;
+    blh_tb_defect_t [DEFECT_SLOTS-1:0] defect;
+    logic [31:0] traffic_seed;
+    logic cg_check_off;
+  } blh_tb_part_knobs_t;
+
+  // Timing fields of a run, as snapshotted when it starts
+  typedef struct packed {
+    logic [3:0] divider;
+    logic [TB_LENGTH_W-1:0] chain_len;
+    logic [3:0] dead_pre;
+    logic [3:0] dead_post;
+    logic [NUM_DOMAINS-1:0][2:0] pulses;
+    logic [NUM_DOMAINS-1:0][3:0] stagger;
+    logic [NUM_DOMAINS-1:0][1:0] ratio;
+  } blh_tb_timing_cfg_t;
+
+  // Handshake responder that answers after two cycles
+  localparam blh_tb_handshake_knobs_t HANDSHAKE_DEFAULT = '{
+      rise_latency: 16'd2,
+      fall_latency: 16'd2,
+      never_rise: 1'b0,
+      never_fall: 1'b0,
+      stuck_high: 1'b0
+  };
+
+  // Build the default knobs for a chain length
+  function automatic blh_tb_part_knobs_t default_knobs(int unsigned chain_len);
+    blh_tb_part_knobs_t knobs;
+    knobs = '0;
+    knobs.fence = HANDSHAKE_DEFAULT;
+    knobs.reset = HANDSHAKE_DEFAULT;
+    knobs.chain_len = TB_LENGTH_W'(chain_len);
+    knobs.traffic_seed = 32'h1357_9bdf;
+    return knobs;
+  endfunction
+
+  // Step the mission function of one chain of length len
+  function automatic logic [MAX_CHAIN_LEN-1:0] mission_step(
+      input logic [MAX_CHAIN_LEN-1:0] chain, input int unsigned len, input logic in_bit);
+    logic [MAX_CHAIN_LEN-1:0] mask;
+    logic feedback;
+    mask = (len >= MAX_CHAIN_LEN) ? '1 : ((MAX_CHAIN_LEN)'(1) << len) - 1;
+    feedback = ~chain[len-1] ^ chain[len/2] ^ chain[0] ^ in_bit;
+    return ((chain << 1) | (MAX_CHAIN_LEN)'(feedback)) & mask;
+  endfunction
+
+  // Fold the chain ends onto the mission output bus
+  function automatic logic [MISSION_BUS_W-1:0] mission_fold(
+      input logic [NUM_CHAINS-1:0][MAX_CHAIN_LEN-1:0] chains, input int unsigned len);
+    logic [MISSION_BUS_W-1:0] bus;
+    bus = '0;
+    for (int unsigned c = 0; c < NUM_CHAINS; c++) begin
+      bus[c%MISSION_BUS_W] ^= chains[c][0] ^ chains[c][len-1];
+    end
+    return bus;
+  endfunction
+
+endpackage

@@ -1,0 +1,58 @@
+# Slice-level testbench, run on both builds
+#
+# make test-slice                      every test on both builds
+# make test-slice SLICE_TEST=overhead  one test (or a list) on both builds
+# make test-slice SLICE_BUILDS=small   one build
+#
+# A failed RTL assertion does not stop the simulation, so every check of the
+# test still runs, but it fails the test. To debug, run the simulator with
+# +TEST=<name> and +TRACE_FROM=<cycle> +TRACE_TO=<cycle> (port trace),
+# +SHIFT_DUMP (every shift and record), +ATE_TRACE or +ATE_IN_PERCENT=<n>.
+
+SLICE_TESTS := bist_runs divider_ratios capture_pulses masks_weights_hold dr01_defect \
+	overhead abort_states warm_reset_states timeouts ate_run x_source hold_boundary
+SLICE_TEST ?= $(SLICE_TESTS)
+SLICE_BUILDS ?= small large
+SLICE_SEED ?= 1
+SLICE_OUT ?= build/slice
+SLICE_JOBS ?= 2
+SLICE_TIMEOUT ?= 3000
+
+# Add the slice sources when the build's file list does not name them yet
+slice_rtl = -f rtl/blh_lbist_$(1).f \
+	$(if $(shell grep -s blh_slice.sv rtl/blh_lbist_$(1).f),,rtl/slice/blh_seq_pkg.sv \
+	$(filter-out rtl/slice/blh_seq_pkg.sv,$(wildcard rtl/slice/*.sv)))
+
+.PHONY: test-slice $(addprefix slice-sim-,$(SLICE_BUILDS))
+
+$(addprefix slice-sim-,$(SLICE_BUILDS)): slice-sim-%:
+	@echo "=== slice testbench: build $*"
+	@mkdir -p $(SLICE_OUT)/$*
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	  --timescale 1ps/1ps --x-assign unique --x-initial unique -j $(SLICE_JOBS) \
+	  $(call slice_rtl,$*) -f rtl/blh_chk.f -f dv/slice/blh_slice_tb.f \
+	  --top-module blh_slice_tb --Mdir $(SLICE_OUT)/$*/obj -o sim \
+	  > $(SLICE_OUT)/$*/build.log 2>&1 \
+	  || { tail -n 30 $(SLICE_OUT)/$*/build.log; exit 1; }
+
+test-slice: $(addprefix slice-sim-,$(SLICE_BUILDS))
+	@passed=0; failed=0; failures=""; \
+	for build in $(SLICE_BUILDS); do \
+	  for test in $(SLICE_TEST); do \
+	    log=$(SLICE_OUT)/$$build/$$test.log; \
+	    echo "=== slice $$test ($$build build, seed $(SLICE_SEED))"; \
+	    timeout $(SLICE_TIMEOUT) $(SLICE_OUT)/$$build/obj/sim +TEST=$$test \
+	      +verilator+seed+$(SLICE_SEED) +verilator+rand+reset+2 \
+	      +verilator+error+limit+1000 > $$log 2>&1; \
+	    status=$$?; \
+	    grep -E 'TIMEOUT|ERROR|%Error' $$log | head -n 8; grep -E '^(PASS|FAIL|OVERHEAD|ABORT)' $$log; \
+	    if [ $$status -eq 0 ] && grep -q '^PASS' $$log && ! grep -q '%Error' $$log; then \
+	      passed=$$((passed + 1)); \
+	    else \
+	      failed=$$((failed + 1)); failures="$$failures $$test:$$build"; \
+	    fi; \
+	  done; \
+	done; \
+	if [ -n "$$failures" ]; then echo "Failed:$$failures"; fi; \
+	echo "slice tests: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
