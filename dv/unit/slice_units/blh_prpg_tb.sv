@@ -1,0 +1,242 @@
+// Pattern generator unit testbench
+
+module blh_prpg_tb;
+  import blh_build_pkg::*;
+  import blh_pkg::*;
+
+  localparam int unsigned STEPS_PER_PHASE = 400;
+  localparam int unsigned LATENCY = 3;
+
+  logic clk;
+  logic rst_n;
+  logic active;
+  logic cfg_ate;
+  logic [1:0] cfg_ate_count_log2;
+  logic [NUM_WEIGHT_GROUPS-1:0][3:0] cfg_weight;
+  logic step;
+  logic flush;
+  logic clear;
+  logic reseed;
+  logic [63:0] seed;
+  logic [3:0] threshold;
+  logic weight_en;
+  logic [NUM_CHANNELS-1:0] inject;
+  logic [NUM_CHAINS-1:0] scan_in;
+
+  // Reference state, written from the interface specification
+  logic [63:0] model_ring;
+  logic [63:0] model_hold;
+  logic [3:0] model_threshold;
+  logic model_weight_en;
+  logic [NUM_CHAINS-1:0] expected_at[longint];
+  longint cycle;
+  int errors;
+  int checks;
+
+  blh_prpg dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .seq_prpg_active   (active),
+      .cfg_ate           (cfg_ate),
+      .cfg_ate_count_log2(cfg_ate_count_log2),
+      .cfg_weight        (cfg_weight),
+      .clk_prpg_step     (step),
+      .clk_prpg_flush    (flush),
+      .clk_prpg_clear    (clear),
+      .clk_prpg_reseed   (reseed),
+      .clk_prpg_seed     (seed),
+      .clk_prpg_threshold(threshold),
+      .clk_prpg_weight_en(weight_en),
+      .clk_prpg_inject   (inject),
+      .prpg_part_scan_in (scan_in)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // Rotate up, then XOR the four taps of the old state
+  function automatic logic [63:0] spec_ring_step(input logic [63:0] state);
+    logic [63:0] next;
+    next = {state[62:0], state[63]};
+    next[9] = next[9] ^ state[3];
+    next[26] = next[26] ^ state[13];
+    next[29] = next[29] ^ state[13];
+    next[55] = next[55] ^ state[49];
+    return next;
+  endfunction
+
+  function automatic logic spec_phase_bit(input logic [63:0] hold, input int chain);
+    int block;
+    block = chain / 64;
+    return hold[chain%64] ^ hold[(chain+21+2*block)%64] ^ hold[(chain+43+5*block)%64];
+  endfunction
+
+  function automatic logic [NUM_CHAINS-1:0] spec_scan_in(input logic [63:0] hold,
+                                                         input logic weighted);
+    logic [NUM_CHAINS-1:0] result;
+    for (int chain = 0; chain < NUM_CHAINS; chain++) begin
+      logic p0;
+      logic p1;
+      logic p2;
+      p0 = spec_phase_bit(hold, chain);
+      p1 = spec_phase_bit(hold, (chain + 1) % NUM_CHAINS);
+      p2 = spec_phase_bit(hold, (chain + 2) % NUM_CHAINS);
+      result[chain] = p0;
+      if (weighted) begin
+        case (int'(cfg_weight[chain/8]))
+          1: result[chain] = p0 & p1;
+          2: result[chain] = p0 | p1;
+          3: result[chain] = p0 & p1 & p2;
+          4: result[chain] = p0 | p1 | p2;
+          default: result[chain] = p0;
+        endcase
+      end
+    end
+    return result;
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Compare the output against the value due in this cycle
+  always @(negedge clk) begin
+    if (rst_n && expected_at.exists(cycle)) begin
+      checks++;
+      if (scan_in !== expected_at[cycle]) begin
+        errors++;
+        if (errors < 10) begin
+          $display("ERROR cycle %0d: scan_in %h expected %h", cycle, scan_in, expected_at[cycle]);
+        end
+      end
+      expected_at.delete(cycle);
+    end
+  end
+
+  // Issue one step in the next cycle and predict its output
+  task automatic do_step(input logic do_flush, input logic do_clear, input logic do_reseed,
+                         input logic [63:0] new_seed, input logic [NUM_CHANNELS-1:0] word);
+    logic [63:0] base;
+    logic [63:0] injected;
+    int width;
+    step   = 1'b1;
+    flush  = do_flush;
+    clear  = do_clear;
+    reseed = do_reseed;
+    seed   = new_seed;
+    inject = word;
+    if (!do_flush) begin
+      base = do_clear ? 64'd0 : (do_reseed ? new_seed : model_ring);
+      if (do_reseed) begin
+        model_hold = new_seed;
+        model_threshold = threshold;
+        model_weight_en = weight_en;
+      end
+      model_ring = spec_ring_step(base);
+      if (cfg_ate) begin
+        width = 8 << cfg_ate_count_log2;
+        injected = model_ring;
+        for (int k = 0; k < width; k++) begin
+          injected[(2*k+1)%64] = injected[(2*k+1)%64] ^ word[k];
+        end
+        model_ring = injected;
+        model_hold = model_ring;
+      end else if (model_threshold == 0 || model_ring[3:0] >= model_threshold) begin
+        model_hold = model_ring;
+      end
+    end
+    expected_at[cycle+LATENCY] = do_flush ? '0 :
+        spec_scan_in(model_hold, model_weight_en && !cfg_ate);
+    @(negedge clk);
+    step   = 1'b0;
+    flush  = 1'b0;
+    clear  = 1'b0;
+    reseed = 1'b0;
+  endtask
+
+  task automatic idle_cycles(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  function automatic logic [63:0] random_seed();
+    return {$urandom, $urandom};
+  endfunction
+
+  initial begin
+    rst_n = 1'b0;
+    active = 1'b1;
+    cycle = 0;
+    errors = 0;
+    checks = 0;
+    cfg_ate = 1'b0;
+    cfg_ate_count_log2 = '0;
+    step = 1'b0;
+    flush = 1'b0;
+    clear = 1'b0;
+    reseed = 1'b0;
+    seed = '0;
+    threshold = '0;
+    weight_en = 1'b0;
+    inject = '0;
+    model_ring = '0;
+    model_hold = '0;
+    model_threshold = '0;
+    model_weight_en = 1'b0;
+    for (int group = 0; group < NUM_WEIGHT_GROUPS; group++) begin
+      cfg_weight[group] = 4'($urandom_range(15));
+    end
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    // BIST intervals with reseeds, gaps and flushes
+    $display("prpg: BIST stream with hold and weighting");
+    for (int interval = 0; interval < 6; interval++) begin
+      threshold = (interval == 0) ? 4'd0 : 4'($urandom_range(15));
+      weight_en = (interval % 2 == 1);
+      do_step(1'b0, 1'b0, 1'b1, random_seed(), '0);
+      for (int count = 1; count < STEPS_PER_PHASE / 6; count++) begin
+        idle_cycles($urandom_range(3) == 0 ? 0 : $urandom_range(3));
+        do_step((count % 37) == 36, 1'b0, 1'b0, '0, '0);
+      end
+    end
+    idle_cycles(LATENCY + 2);
+
+    // ATE patterns at every owned width the build has
+    $display("prpg: ATE stream with injection and clear");
+    cfg_ate = 1'b1;
+    for (int width_code = 0; width_code < 3; width_code++) begin
+      if ((8 << width_code) <= NUM_CHANNELS) begin
+        cfg_ate_count_log2 = 2'(width_code);
+        for (int pattern = 0; pattern < 5; pattern++) begin
+          for (int count = 0; count < 40; count++) begin
+            idle_cycles($urandom_range(2) == 0 ? 0 : 1);
+            do_step(1'b0, count == 0, 1'b0, '0, NUM_CHANNELS'({$urandom, $urandom}));
+          end
+        end
+      end
+    end
+    idle_cycles(LATENCY + 2);
+
+    // Leaving scan clears the output
+    active = 1'b0;
+    idle_cycles(2);
+    checks++;
+    if (scan_in !== '0) begin
+      errors++;
+      $display("ERROR scan_in not 0 outside scan");
+    end
+
+    if (expected_at.num() != 0) begin
+      errors++;
+      $display("ERROR %0d predicted outputs never checked", expected_at.num());
+    end
+    $display("prpg: %0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 100) begin
+      $display("PASS blh_prpg_tb");
+      $finish;
+    end else begin
+      $display("FAIL blh_prpg_tb");
+      $fatal(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,445 @@
+// Slice ATE-mode testbench
+
+module blh_slice_ate_tb;
+  import blh_build_pkg::*;
+  import blh_pkg::*;
+
+  localparam int unsigned LENGTH = 12;
+  localparam int unsigned INTERVALS = 2;
+  localparam int unsigned WIDTH = NUM_CHANNELS;
+  localparam int unsigned MASK_WORDS_PER_UNLOAD = NUM_CHAINS / WIDTH;
+  localparam int unsigned INIT_CYCLES = 3;
+  localparam int unsigned OUT_CREDIT_LATENCY = 3;
+  localparam int unsigned TABLE_LATENCY = 6;
+  localparam int unsigned CREDIT_LATENCY = 5;
+  localparam int unsigned TIMEOUT_CYCLES = 200000;
+  localparam int unsigned PART = 0;
+
+  logic clk;
+  logic rst_n;
+  logic phase_ref;
+  blh_snap_word_t snap_word;
+  blh_glb_cfg_t glb_cfg;
+  blh_slice_down_t down;
+  blh_slice_up_t up;
+  logic [NUM_CHAINS-1:0] scan_in;
+  logic [NUM_CHAINS-1:0] scan_out;
+  logic scan_en;
+  logic [NUM_TP-1:0] tp_en;
+  logic [NUM_DOMAINS-1:0] cg_en;
+  logic clamp;
+  logic reset_req;
+  logic reset_done;
+  logic quiesce_req;
+  logic quiesce_ack;
+
+  blh_run_cfg_t cfg;
+  blh_table_entry_t table_entries[MAX_INTERVALS];
+  logic [NUM_CHAINS-1:0] chain_pos[LENGTH];
+  logic [NUM_CHAINS-1:0] domain_mask[NUM_DOMAINS];
+  logic [NUM_CHANNELS-1:0] in_stream[$];
+  logic [NUM_CHANNELS-1:0] expected_out[$];
+  logic [NUM_CHAINS-1:0] unload_mask;
+  int in_credits;
+  int out_words;
+  int patterns_of[INTERVALS];
+  blh_fail_record_t records[$];
+  int errors;
+  int cycle;
+  logic [7:0] quiesce_delay;
+  logic [7:0] reset_delay;
+
+  blh_slice #(
+      .PARTITION(PART)
+  ) dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .por_n                 (rst_n),
+      .guard_freeze          (1'b0),
+      .phase_ref             (phase_ref),
+      .fabric_slice_snap_word(snap_word),
+      .fabric_slice_glb_cfg  (glb_cfg),
+      .fabric_slice_down     (down),
+      .slice_fabric_up       (up),
+      .part_scan_in          (scan_in),
+      .part_scan_out         (scan_out),
+      .part_scan_en          (scan_en),
+      .part_tp_en            (tp_en),
+      .part_cg_en            (cg_en),
+      .part_clamp            (clamp),
+      .part_reset_req        (reset_req),
+      .part_reset_done       (reset_done),
+      .part_quiesce_req      (quiesce_req),
+      .part_quiesce_ack      (quiesce_ack)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+  always @(negedge clk) phase_ref <= (cycle % 4 == 0);
+
+  // Capture function, local to each domain
+  function automatic logic [NUM_CHAINS-1:0] rotate(input logic [NUM_CHAINS-1:0] value,
+                                                   input int amount);
+    logic [NUM_CHAINS-1:0] result;
+    for (int chain = 0; chain < NUM_CHAINS; chain++) begin
+      result[chain] = value[(chain+amount)%NUM_CHAINS];
+    end
+    return result;
+  endfunction
+
+  task automatic capture_domain(inout logic [NUM_CHAINS-1:0] pos[LENGTH], input int domain);
+    logic [NUM_CHAINS-1:0] next[LENGTH];
+    for (int j = 0; j < LENGTH; j++) begin
+      next[j] = pos[j] ^ (rotate(pos[(j+1)%LENGTH], NUM_DOMAINS) & rotate(pos[j], 2 * NUM_DOMAINS))
+          ^ pos[(j+LENGTH-1)%LENGTH] ^ NUM_CHAINS'(j);
+    end
+    for (int j = 0; j < LENGTH; j++) begin
+      pos[j] = (pos[j] & ~domain_mask[domain]) | (next[j] & domain_mask[domain]);
+    end
+  endtask
+
+  // Scan partition: chain c belongs to domain c mod D, all domains 1:1
+  assign scan_out = chain_pos[0];
+
+  always @(posedge clk) begin
+    logic [NUM_CHAINS-1:0] next[LENGTH];
+    next = chain_pos;
+    for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
+      if (cg_en[domain]) begin
+        if (scan_en) begin
+          for (int j = 0; j < LENGTH - 1; j++) begin
+            next[j] = (next[j] & ~domain_mask[domain]) | (next[j+1] & domain_mask[domain]);
+          end
+          next[LENGTH-1] = (next[LENGTH-1] & ~domain_mask[domain]) | (scan_in & domain_mask[domain]);
+        end else begin
+          capture_domain(next, domain);
+        end
+      end
+    end
+    chain_pos <= next;
+  end
+
+  // Handshakes of the partition
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiesce_delay <= '0;
+      reset_delay <= '0;
+      quiesce_ack <= 1'b0;
+      reset_done <= 1'b0;
+    end else begin
+      quiesce_delay <= {quiesce_delay[6:0], quiesce_req};
+      reset_delay <= {reset_delay[6:0], reset_req};
+      quiesce_ack <= quiesce_delay[2];
+      reset_done <= reset_delay[4];
+    end
+  end
+
+  // Reference stimulus and response, from the interface specification
+  function automatic logic [63:0] spec_ring_step(input logic [63:0] state);
+    logic [63:0] next;
+    next = {state[62:0], state[63]};
+    next[9] = next[9] ^ state[3];
+    next[26] = next[26] ^ state[13];
+    next[29] = next[29] ^ state[13];
+    next[55] = next[55] ^ state[49];
+    return next;
+  endfunction
+
+  function automatic logic spec_phase_bit(input logic [63:0] hold, input int chain);
+    int block;
+    block = chain / 64;
+    return hold[chain%64] ^ hold[(chain+21+2*block)%64] ^ hold[(chain+43+5*block)%64];
+  endfunction
+
+  function automatic logic [NUM_CHAINS-1:0] spec_scan_in(input logic [63:0] hold,
+                                                         input logic weighted);
+    logic [NUM_CHAINS-1:0] result;
+    for (int chain = 0; chain < NUM_CHAINS; chain++) begin
+      logic p0;
+      logic p1;
+      logic p2;
+      p0 = spec_phase_bit(hold, chain);
+      p1 = spec_phase_bit(hold, (chain + 1) % NUM_CHAINS);
+      p2 = spec_phase_bit(hold, (chain + 2) % NUM_CHAINS);
+      result[chain] = p0;
+      if (weighted) begin
+        case (int'(cfg.weight[chain/8]))
+          1: result[chain] = p0 & p1;
+          2: result[chain] = p0 | p1;
+          3: result[chain] = p0 & p1 & p2;
+          4: result[chain] = p0 | p1 | p2;
+          default: result[chain] = p0;
+        endcase
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [NUM_CHANNELS-1:0] spec_compact(input logic [NUM_CHAINS-1:0] bits);
+    logic [NUM_CHANNELS-1:0] lanes;
+    lanes = '0;
+    for (int chain = 0; chain < NUM_CHAINS; chain++) begin
+      if (!unload_mask[chain]) begin
+        int a;
+        int g;
+        int pair_number;
+        int count;
+        int d1;
+        int d2;
+        a = chain % 8;
+        g = chain / 8;
+        pair_number = g % 21;
+        count = 0;
+        d1 = 0;
+        d2 = 0;
+        for (int first = 1; first <= 6; first++) begin
+          for (int second = first + 1; second <= 7; second++) begin
+            if (count == pair_number) begin
+              d1 = first;
+              d2 = second;
+            end
+            count++;
+          end
+        end
+        lanes[8*(g%(NUM_CHANNELS/8))+a] ^= bits[chain];
+        lanes[8*((g+1)%(NUM_CHANNELS/8))+(a+d1)%8] ^= bits[chain];
+        lanes[8*((g+2)%(NUM_CHANNELS/8))+(a+d2)%8] ^= bits[chain];
+      end
+    end
+    return lanes;
+  endfunction
+
+  function automatic logic [63:0] spec_misr(input logic [63:0] state,
+                                            input logic [NUM_CHANNELS-1:0] lanes);
+    logic [63:0] vector;
+    vector = '0;
+    for (int lane = 0; lane < NUM_CHANNELS; lane++) begin
+      vector[lane*64/NUM_CHANNELS] = lanes[lane];
+    end
+    return {state[62:0], 1'b0} ^ (state[63] ? 64'h1B : 64'h0) ^ vector;
+  endfunction
+
+  function automatic logic [NUM_CHANNELS-1:0] random_word();
+    return NUM_CHANNELS'({$urandom, $urandom});
+  endfunction
+
+  function automatic logic [NUM_CHANNELS-1:0] spec_fold(input logic [NUM_CHANNELS-1:0] lanes);
+    logic [NUM_CHANNELS-1:0] word;
+    word = '0;
+    for (int lane = 0; lane < NUM_CHANNELS; lane++) word[lane%WIDTH] ^= lanes[lane];
+    return word;
+  endfunction
+
+  // Build the input stream and the output words it must produce
+  task automatic build_stream();
+    logic [NUM_CHAINS-1:0] pos[LENGTH];
+    logic [NUM_CHAINS-1:0] loaded[LENGTH];
+    logic [NUM_CHAINS-1:0] response[LENGTH];
+    logic have_response;
+    logic [63:0] ring;
+    int total;
+    total = 0;
+    for (int interval = 0; interval < INTERVALS; interval++) total += patterns_of[interval];
+    have_response = 1'b0;
+    for (int pattern = 0; pattern <= total; pattern++) begin
+      // Mask words for the unload during this load
+      if (pattern > 0) begin
+        for (int word = 0; word < MASK_WORDS_PER_UNLOAD; word++) begin
+          logic [NUM_CHANNELS-1:0] mask_word;
+          mask_word = random_word() & random_word();
+          in_stream.push_back(mask_word);
+          for (int b = 0; b < WIDTH; b++) unload_mask[word*WIDTH+b] = mask_word[b];
+        end
+      end
+      if (pattern == total) begin
+        for (int j = 0; j < LENGTH; j++)
+        expected_out.push_back(spec_fold(spec_compact(response[j])));
+        break;
+      end
+      ring = '0;
+      for (int step = 0; step < INIT_CYCLES + LENGTH; step++) begin
+        logic [NUM_CHANNELS-1:0] word;
+        word = random_word();
+        in_stream.push_back(word);
+        ring = spec_ring_step(ring);
+        for (int k = 0; k < WIDTH; k++) ring[(2*k+1)%64] ^= word[k];
+        if (step >= INIT_CYCLES) loaded[step-INIT_CYCLES] = spec_scan_in(ring, 1'b0);
+      end
+      if (have_response) begin
+        for (int j = 0; j < LENGTH; j++)
+        expected_out.push_back(spec_fold(spec_compact(response[j])));
+      end
+      pos = loaded;
+      for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
+        for (int pulse = 0; pulse < int'(cfg.pulses[domain]); pulse++) capture_domain(pos, domain);
+      end
+      response = pos;
+      have_response = 1'b1;
+    end
+  endtask
+
+  // Central side: table replies, ATE input with credits, ATE output with credits
+  always @(posedge clk) begin
+    down.table_rsp.valid <= 1'b0;
+    down.ate_in.valid <= 1'b0;
+    down.ate_out_credit <= 1'b0;
+    if (up.prefetch.valid) begin
+      fork
+        begin
+          automatic int entry = int'(up.prefetch.entry);
+          repeat (TABLE_LATENCY) @(posedge clk);
+          down.table_rsp.valid <= 1'b1;
+          down.table_rsp.partition <= PART_W'(PART);
+          down.table_rsp.entry <= INTERVAL_W'(entry);
+          down.table_rsp.data <= table_entries[entry];
+        end
+      join_none
+    end
+    if (rst_n && up.ate_in_credit) in_credits = in_credits + 1;
+    if (rst_n && up.status.ate_active && in_credits > 0 && in_stream.size() != 0 && $urandom_range(
+            3
+        ) != 0) begin
+      down.ate_in.valid <= 1'b1;
+      down.ate_in.data  <= in_stream.pop_front();
+      in_credits = in_credits - 1;
+    end
+    if (rst_n && up.ate_out.valid) begin
+      out_words++;
+      if (expected_out.size() == 0 || (up.ate_out.data & NUM_CHANNELS'((64'd1 << WIDTH) - 1))
+          !== expected_out[0]) begin
+        errors++;
+        if (errors < 10)
+          $display(
+              "ERROR output word %0d %h expected %h",
+              out_words,
+              up.ate_out.data,
+              expected_out.size() ? expected_out[0] : 'x
+          );
+      end
+      if (expected_out.size() != 0) void'(expected_out.pop_front());
+      fork
+        begin
+          repeat (OUT_CREDIT_LATENCY + $urandom_range(4)) @(posedge clk);
+          down.ate_out_credit <= 1'b1;
+        end
+      join_none
+    end
+  end
+
+  task automatic send_snapshot();
+    logic [RUN_CFG_WORDS*32-1:0] bits;
+    bits = '0;
+    bits[RUN_CFG_W-1:0] = cfg;
+    for (int word = 0; word < RUN_CFG_WORDS; word++) begin
+      @(negedge clk);
+      snap_word.valid = 1'b1;
+      snap_word.partition = PART_W'(PART);
+      snap_word.index = RUN_CFG_IDX_W'(word);
+      snap_word.data = bits[word*32+:32];
+    end
+    @(negedge clk);
+    snap_word.valid = 1'b0;
+  endtask
+
+  initial begin
+    int waited;
+    int total_words;
+    blh_slice_done_t done;
+    errors = 0;
+    cycle = 0;
+    out_words = 0;
+    in_credits = ATE_FIFO_DEPTH;
+    rst_n = 1'b0;
+    snap_word = '0;
+    down = '0;
+    unload_mask = '0;
+    for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
+      for (int chain = 0; chain < NUM_CHAINS; chain++) begin
+        domain_mask[domain][chain] = (chain % NUM_DOMAINS == domain);
+      end
+    end
+    for (int j = 0; j < LENGTH; j++) chain_pos[j] = '0;
+    glb_cfg = '{
+        rerun_limit: 24'hFFFFFF,
+        log_stall_limit: 16'd256,
+        reset_timeout: 16'hFFFF,
+        quiesce_timeout: 16'hFFFF
+    };
+
+    // Run configuration
+    cfg = '0;
+    cfg.mode = MODE_ATE;
+    cfg.num_intervals_m1 = INTERVAL_W'(INTERVALS - 1);
+    cfg.divider_m1 = 3'd1;
+    cfg.chain_len_m1 = LEN_W'(LENGTH - 1);
+    cfg.dead_pre = 4'd1;
+    cfg.dead_post = 4'd2;
+    cfg.ate_init_cycles = 4'(INIT_CYCLES);
+    cfg.ate_group_base = '0;
+    cfg.ate_group_count_log2 = 2'($clog2(NUM_CHANNELS / 8));
+    for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
+      cfg.pulses[domain]  = 3'(2 - domain % 2);
+      cfg.stagger[domain] = 4'(domain);
+      cfg.ratio[domain]   = RATIO_1;
+    end
+    patterns_of[0] = 2;
+    patterns_of[1] = 3;
+    for (int interval = 0; interval < MAX_INTERVALS; interval++) begin
+      table_entries[interval] = '0;
+      table_entries[interval].seed = {$urandom, $urandom};
+      if (interval < INTERVALS) begin
+        table_entries[interval].ctrl.patterns_m1 = PATTERN_W'(patterns_of[interval] - 1);
+      end
+      table_entries[interval].ctrl.tp_en = NUM_TP'(interval + 1);
+      table_entries[interval].ctrl.weight_en = 1'b1;
+      table_entries[interval].ctrl.hold_threshold = 4'd9;
+    end
+    build_stream();
+    total_words = expected_out.size();
+    $display("slice ATE: %0d input words, %0d output words expected", in_stream.size(),
+             total_words);
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    send_snapshot();
+    @(negedge clk);
+    down.ctrl.start = 1'b1;
+    @(negedge clk);
+    down.ctrl.start = 1'b0;
+
+    waited = 0;
+    while (!up.status.done.valid && waited < TIMEOUT_CYCLES) begin
+      @(negedge clk);
+      waited++;
+    end
+    done = up.status.done;
+    repeat (20) @(negedge clk);
+    if (waited >= TIMEOUT_CYCLES) begin
+      errors++;
+      $display("ERROR run never ended, %0d input words left, %0d output words seen",
+               in_stream.size(), out_words);
+    end
+    $display("slice ATE: done after %0d cycles, result %0d, %0d output words", waited, done.result,
+             out_words);
+    if (done.result != RESULT_PASS || out_words != total_words || in_stream.size() != 0) begin
+      errors++;
+      $display("ERROR expected PASS with every word");
+    end
+    if (scan_en || clamp || reset_req || quiesce_req || cg_en != '1 || scan_in != '0) begin
+      errors++;
+      $display("ERROR partition not back at mission values");
+    end
+
+    if (errors == 0) begin
+      $display("PASS blh_slice_ate_tb");
+      $finish;
+    end else begin
+      $display("FAIL blh_slice_ate_tb");
+      $fatal(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,526 @@
+// Slice end-to-end smoke testbench
+
+module blh_slice_smoke_tb;
+  import blh_build_pkg::*;
+  import blh_pkg::*;
+
+  localparam int unsigned LENGTH = 12;
+  localparam int unsigned INTERVALS = 3;
+  localparam int unsigned TABLE_LATENCY = 6;
+  localparam int unsigned CREDIT_LATENCY = 5;
+  localparam int unsigned TIMEOUT_CYCLES = 200000;
+  localparam int unsigned PART = 0;
+  localparam int SCENARIO_ORDER[5] = '{0, 2, 3, 4, 1};
+
+  logic clk;
+  logic rst_n;
+  logic phase_ref;
+  blh_snap_word_t snap_word;
+  blh_glb_cfg_t glb_cfg;
+  blh_slice_down_t down;
+  blh_slice_up_t up;
+  logic [NUM_CHAINS-1:0] scan_in;
+  logic [NUM_CHAINS-1:0] scan_out;
+  logic scan_en;
+  logic [NUM_TP-1:0] tp_en;
+  logic [NUM_DOMAINS-1:0] cg_en;
+  logic clamp;
+  logic reset_req;
+  logic reset_done;
+  logic quiesce_req;
+  logic quiesce_ack;
+
+  blh_run_cfg_t cfg;
+  blh_table_entry_t table_entries[MAX_INTERVALS];
+  logic [NUM_CHAINS-1:0] chain_pos[LENGTH];
+  logic [NUM_CHAINS-1:0] domain_mask[NUM_DOMAINS];
+  logic [63:0] expected_signature[INTERVALS];
+  logic [63:0] expected_pattern_signature[INTERVALS][8];
+  int patterns_of[INTERVALS];
+  blh_fail_record_t records[$];
+  int errors;
+  int scenario;
+  bit credit_enable;
+  bit hold_enable;
+  bit stopped_seen;
+  bit dropped_seen;
+  bit rerun_seen;
+  int cycle;
+  logic [7:0] quiesce_delay;
+  logic [7:0] reset_delay;
+
+  blh_slice #(
+      .PARTITION(PART)
+  ) dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .por_n                 (rst_n),
+      .guard_freeze          (1'b0),
+      .phase_ref             (phase_ref),
+      .fabric_slice_snap_word(snap_word),
+      .fabric_slice_glb_cfg  (glb_cfg),
+      .fabric_slice_down     (down),
+      .slice_fabric_up       (up),
+      .part_scan_in          (scan_in),
+      .part_scan_out         (scan_out),
+      .part_scan_en          (scan_en),
+      .part_tp_en            (tp_en),
+      .part_cg_en            (cg_en),
+      .part_clamp            (clamp),
+      .part_reset_req        (reset_req),
+      .part_reset_done       (reset_done),
+      .part_quiesce_req      (quiesce_req),
+      .part_quiesce_ack      (quiesce_ack)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+  always @(negedge clk) phase_ref <= (cycle % 4 == 0);
+
+  // Capture function, local to each domain
+  function automatic logic [NUM_CHAINS-1:0] rotate(input logic [NUM_CHAINS-1:0] value,
+                                                   input int amount);
+    logic [NUM_CHAINS-1:0] result;
+    for (int chain = 0; chain < NUM_CHAINS; chain++) begin
+      result[chain] = value[(chain+amount)%NUM_CHAINS];
+    end
+    return result;
+  endfunction
+
+  task automatic capture_domain(inout logic [NUM_CHAINS-1:0] pos[LENGTH], input int domain);
+    logic [NUM_CHAINS-1:0] next[LENGTH];
+    for (int j = 0; j < LENGTH; j++) begin
+      next[j] = pos[j] ^ (rotate(pos[(j+1)%LENGTH], NUM_DOMAINS) & rotate(pos[j], 2 * NUM_DOMAINS))
+          ^ pos[(j+LENGTH-1)%LENGTH] ^ NUM_CHAINS'(j);
+    end
+    for (int j = 0; j < LENGTH; j++) begin
+      pos[j] = (pos[j] & ~domain_mask[domain]) | (next[j] & domain_mask[domain]);
+    end
+  endtask
+
+  // Scan partition: chain c belongs to domain c mod D, a 1:r domain takes an
+  // edge at the end of every cycle t with t mod r = 0 when cg_en was high
+  assign scan_out = chain_pos[0];
+
+  always @(posedge clk) begin
+    logic [NUM_CHAINS-1:0] next[LENGTH];
+    next = chain_pos;
+    for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
+      if (cg_en[domain] && (cycle % (1 << cfg.ratio[domain]) == 0)) begin
+        if (scan_en) begin
+          for (int j = 0; j < LENGTH - 1; j++) begin
+            next[j] = (next[j] & ~domain_mask[domain]) | (next[j+1] & domain_mask[domain]);
+          end
+          next[LENGTH-1] = (next[LENGTH-1] & ~domain_mask[domain]) | (scan_in & domain_mask[domain]);
+        end else begin
+          capture_domain(next, domain);
+        end
+      end
+    end
+    chain_pos <= next;
+  end
+
+  // Handshakes of the partition
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiesce_delay <= '0;
+      reset_delay <= '0;
+      quiesce_ack <= 1'b0;
+      reset_done <= 1'b0;
+    end else begin
+      quiesce_delay <= {quiesce_delay[6:0], quiesce_req};
+      reset_delay <= {reset_delay[6:0], reset_req};
+      quiesce_ack <= quiesce_delay[2];
+      reset_done <= reset_delay[4];
+    end
+  end
+
+  // Reference stimulus and response, from the interface specification
+  function automatic logic [63:0] spec_ring_step(input logic [63:0] state);
+    logic [63:0] next;
+    next = {state[62:0], state[63]};
+    next[9] = next[9] ^ state[3];
+    next[26] = next[26] ^ state[13];
+    next[29] = next[29] ^ state[13];
+    next[55] = next[55] ^ state[49];
+    return next;
+  endfunction
+
+  function automatic logic spec_phase_bit(input logic [63:0] hold, input int chain);
+    int block;
+    block = chain / 64;
+    return hold[chain%64] ^ hold[(chain+21+2*block)%64] ^ hold[(chain+43+5*block)%64];
+  endfunction
+
+  function automatic logic [NUM_CHAINS-1:0] spec_scan_in(input logic [63:0] hold,
+                                                         input logic weighted);
+    logic [NUM_CHAINS-1:0] result;
+    for (int chain = 0; chain < NUM_CHAINS; chain++) begin
+      logic p0;
+      logic p1;
+      logic p2;
+      p0 = spec_phase_bit(hold, chain);
+      p1 = spec_phase_bit(hold, (chain + 1) % NUM_CHAINS);
+      p2 = spec_phase_bit(hold, (chain + 2) % NUM_CHAINS);
+      result[chain] = p0;
+      if (weighted) begin
+        case (int'(cfg.weight[chain/8]))
+          1: result[chain] = p0 & p1;
+          2: result[chain] = p0 | p1;
+          3: result[chain] = p0 & p1 & p2;
+          4: result[chain] = p0 | p1 | p2;
+          default: result[chain] = p0;
+        endcase
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [NUM_CHANNELS-1:0] spec_compact(input logic [NUM_CHAINS-1:0] bits);
+    logic [NUM_CHANNELS-1:0] lanes;
+    lanes = '0;
+    for (int chain = 0; chain < NUM_CHAINS; chain++) begin
+      if (!cfg.chain_mask[chain]) begin
+        int a;
+        int g;
+        int pair_number;
+        int count;
+        int d1;
+        int d2;
+        a = chain % 8;
+        g = chain / 8;
+        pair_number = g % 21;
+        count = 0;
+        d1 = 0;
+        d2 = 0;
+        for (int first = 1; first <= 6; first++) begin
+          for (int second = first + 1; second <= 7; second++) begin
+            if (count == pair_number) begin
+              d1 = first;
+              d2 = second;
+            end
+            count++;
+          end
+        end
+        lanes[8*(g%(NUM_CHANNELS/8))+a] ^= bits[chain];
+        lanes[8*((g+1)%(NUM_CHANNELS/8))+(a+d1)%8] ^= bits[chain];
+        lanes[8*((g+2)%(NUM_CHANNELS/8))+(a+d2)%8] ^= bits[chain];
+      end
+    end
+    return lanes;
+  endfunction
+
+  function automatic logic [63:0] spec_misr(input logic [63:0] state,
+                                            input logic [NUM_CHANNELS-1:0] lanes);
+    logic [63:0] vector;
+    vector = '0;
+    for (int lane = 0; lane < NUM_CHANNELS; lane++) begin
+      vector[lane*64/NUM_CHANNELS] = lanes[lane];
+    end
+    return {state[62:0], 1'b0} ^ (state[63] ? 64'h1B : 64'h0) ^ vector;
+  endfunction
+
+  // Work out every interval and pattern signature of the run
+  task automatic build_expected();
+    logic [NUM_CHAINS-1:0] pos[LENGTH];
+    logic [NUM_CHAINS-1:0] loaded[LENGTH];
+    logic [NUM_CHAINS-1:0] response[LENGTH];
+    logic have_response;
+    int response_interval;
+    int response_pattern;
+    logic [63:0] misr;
+    logic [63:0] pattern_misr;
+    logic [63:0] ring;
+    logic [63:0] hold;
+    have_response = 1'b0;
+    response_interval = 0;
+    response_pattern = 0;
+    misr = '0;
+    for (int interval = 0; interval <= INTERVALS; interval++) begin
+      int count;
+      count = (interval < INTERVALS) ? patterns_of[interval] : 1;
+      if (interval < INTERVALS) begin
+        ring = table_entries[interval].seed;
+        hold = ring;
+      end
+      for (int pattern = 0; pattern < count; pattern++) begin
+        pattern_misr = '0;
+        for (int j = 0; j < LENGTH; j++) begin
+          if (interval < INTERVALS) begin
+            ring = spec_ring_step(ring);
+            if (table_entries[interval].ctrl.hold_threshold == 0
+                || ring[3:0] >= table_entries[interval].ctrl.hold_threshold) begin
+              hold = ring;
+            end
+            loaded[j] = spec_scan_in(hold, table_entries[interval].ctrl.weight_en);
+          end
+          if (have_response) begin
+            misr = spec_misr(misr, spec_compact(response[j]));
+            pattern_misr = spec_misr(pattern_misr, spec_compact(response[j]));
+          end
+        end
+        if (have_response) begin
+          expected_pattern_signature[response_interval][response_pattern] = pattern_misr;
+          if (response_pattern == patterns_of[response_interval] - 1) begin
+            expected_signature[response_interval] = misr;
+            misr = '0;
+          end
+        end
+        if (interval == INTERVALS) break;
+        pos = loaded;
+        for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
+          for (int pulse = 0; pulse < int'(cfg.pulses[domain]); pulse++) begin
+            capture_domain(pos, domain);
+          end
+        end
+        response = pos;
+        have_response = 1'b1;
+        response_interval = interval;
+        response_pattern = pattern;
+      end
+    end
+  endtask
+
+  // Central side: table replies, record credits and rerun grants
+  always @(posedge clk) begin
+    down.table_rsp.valid <= 1'b0;
+    down.ctrl.record_credit <= 1'b0;
+    down.ctrl.rerun_grant <= 1'b0;
+    if (up.prefetch.valid) begin
+      fork
+        begin
+          automatic int entry = int'(up.prefetch.entry);
+          repeat (TABLE_LATENCY) @(posedge clk);
+          down.table_rsp.valid <= 1'b1;
+          down.table_rsp.partition <= PART_W'(PART);
+          down.table_rsp.entry <= INTERVAL_W'(entry);
+          down.table_rsp.data <= table_entries[entry];
+        end
+      join_none
+    end
+    if (up.status.stopped && down.ctrl.hold) stopped_seen = 1'b1;
+    if (up.status.record_dropped) dropped_seen = 1'b1;
+    if (up.status.rerun_active) rerun_seen = 1'b1;
+    if (hold_enable && (cycle % 97 == 0)) down.ctrl.hold <= 1'b1;
+    if (cycle % 97 == 20 + scenario) down.ctrl.hold <= 1'b0;
+    if (up.record.valid) begin
+      records.push_back(up.record.record);
+      if (credit_enable)
+        fork
+          begin
+            repeat (CREDIT_LATENCY) @(posedge clk);
+            down.ctrl.record_credit <= 1'b1;
+          end
+        join_none
+    end
+    if (up.status.rerun_req && !up.status.rerun_active && !down.ctrl.rerun_grant
+        && (cycle % 16 == 0)) begin
+      down.ctrl.rerun_grant <= 1'b1;
+    end
+  end
+
+  task automatic send_snapshot();
+    logic [RUN_CFG_WORDS*32-1:0] bits;
+    bits = '0;
+    bits[RUN_CFG_W-1:0] = cfg;
+    for (int word = 0; word < RUN_CFG_WORDS; word++) begin
+      @(negedge clk);
+      snap_word.valid = 1'b1;
+      snap_word.partition = PART_W'(PART);
+      snap_word.index = RUN_CFG_IDX_W'(word);
+      snap_word.data = bits[word*32+:32];
+    end
+    @(negedge clk);
+    snap_word.valid = 1'b0;
+  endtask
+
+  // Scenarios: 0 plain, 1 ratioed domains under hold, 2 log stall and drop,
+  // 3 rerun over its time limit, 4 abort in mid-run
+  task automatic run_scenario();
+    int waited;
+    int expected_records;
+    logic [MAX_INTERVALS-1:0] expected_bitmap;
+    blh_result_e expected_result;
+    blh_slice_done_t done;
+    rst_n = 1'b0;
+    snap_word = '0;
+    down = '0;
+    records.delete();
+    credit_enable = (scenario != 2);
+    hold_enable = (scenario == 1);
+    stopped_seen = 1'b0;
+    dropped_seen = 1'b0;
+    rerun_seen = 1'b0;
+    for (int j = 0; j < LENGTH; j++) chain_pos[j] = '0;
+    glb_cfg = '{
+        rerun_limit: (scenario == 3) ? 24'd40 : 24'hFFFFFF,
+        log_stall_limit: (scenario == 2) ? 16'd16 : 16'd256,
+        reset_timeout: 16'hFFFF,
+        quiesce_timeout: 16'hFFFF
+    };
+
+    // Run configuration
+    cfg = '0;
+    cfg.mode = MODE_BIST;
+    cfg.diag_en = (scenario != 2);
+    cfg.num_intervals_m1 = INTERVAL_W'(INTERVALS - 1);
+    cfg.divider_m1 = 3'd1;
+    cfg.chain_len_m1 = LEN_W'(LENGTH - 1);
+    cfg.dead_pre = 4'd1;
+    cfg.dead_post = 4'd1;
+    for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
+      cfg.pulses[domain]  = 3'(1 + domain % 2);
+      cfg.stagger[domain] = 4'(domain);
+      cfg.ratio[domain]   = RATIO_1;
+      if (scenario == 1) begin
+        cfg.ratio[domain]   = (domain == 0) ? RATIO_4 : RATIO_2;
+        cfg.stagger[domain] = 4'($urandom_range(6));
+      end
+    end
+    if (scenario == 1) begin
+      cfg.divider_m1 = 3'd3;
+      cfg.dead_pre   = 4'd3;
+      cfg.dead_post  = 4'd0;
+    end
+    for (int word = 0; word < NUM_CHAINS / 32; word++) begin
+      cfg.chain_mask[word*32+:32] = $urandom & $urandom & $urandom;
+    end
+    for (int group = 0; group < NUM_WEIGHT_GROUPS; group++) begin
+      cfg.weight[group] = 4'($urandom_range(5));
+    end
+    patterns_of[0] = 3;
+    patterns_of[1] = 2;
+    patterns_of[2] = 4;
+    for (int interval = 0; interval < MAX_INTERVALS; interval++) begin
+      table_entries[interval] = '0;
+      table_entries[interval].seed = {$urandom, $urandom};
+      if (interval < INTERVALS) begin
+        table_entries[interval].ctrl.patterns_m1 = PATTERN_W'(patterns_of[interval] - 1);
+      end
+      table_entries[interval].ctrl.tp_en = NUM_TP'(interval + 1);
+      table_entries[interval].ctrl.weight_en = (interval == 1);
+      table_entries[interval].ctrl.hold_threshold = (interval == 2) ? 4'd6 : 4'd0;
+    end
+    build_expected();
+    for (int interval = 0; interval < INTERVALS; interval++) begin
+      table_entries[interval].golden = (interval == 1 || (scenario == 2 && interval == 0))
+          ? ~expected_signature[interval] : expected_signature[interval];
+    end
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    $display("slice smoke: scenario %0d, snapshot and start", scenario);
+    send_snapshot();
+    @(negedge clk);
+    down.ctrl.start = 1'b1;
+    @(negedge clk);
+    down.ctrl.start = 1'b0;
+
+    waited = 0;
+    while (!up.status.done.valid && waited < TIMEOUT_CYCLES) begin
+      @(negedge clk);
+      waited++;
+      if (scenario == 4 && waited == 150) down.ctrl.abort_run = 1'b1;
+      else down.ctrl.abort_run = 1'b0;
+    end
+    done = up.status.done;
+    repeat (20) @(negedge clk);
+    if (waited >= TIMEOUT_CYCLES) begin
+      errors++;
+      $display("ERROR run never ended");
+    end
+    $display("slice smoke: done after %0d cycles, result %0d bitmap %h overflow %b", waited,
+             done.result, done.fail_bitmap, done.diag_overflow);
+    expected_result  = RESULT_FAIL;
+    expected_bitmap  = 16'h0002;
+    expected_records = 1 + patterns_of[1];
+    if (scenario == 2) begin
+      expected_bitmap  = 16'h0003;
+      expected_records = 1;
+    end
+    if (scenario == 4) begin
+      expected_result = RESULT_ABORTED;
+    end
+    if (done.result != expected_result || (scenario != 4 && done.fail_bitmap != expected_bitmap)
+        || done.diag_overflow != (scenario == 3)) begin
+      errors++;
+      $display("ERROR scenario %0d: result %0d bitmap %h overflow %b", scenario, done.result,
+               done.fail_bitmap, done.diag_overflow);
+    end
+    if (scenario == 1 && !stopped_seen) begin
+      errors++;
+      $display("ERROR hold never reported stopped");
+    end
+    if (scenario == 2 && !dropped_seen) begin
+      errors++;
+      $display("ERROR no record dropped");
+    end
+    if (scenario == 3 && !rerun_seen) begin
+      errors++;
+      $display("ERROR no rerun");
+    end
+
+    // One interval record, then one pattern record per pattern of interval 1
+    if (scenario != 4 && (scenario == 3 ? records.size() > expected_records
+                          : records.size() != expected_records)) begin
+      errors++;
+      $display("ERROR %0d records, expected %0d", records.size(), expected_records);
+    end
+    foreach (records[index]) begin
+      blh_fail_record_t record;
+      int interval;
+      record   = records[index];
+      interval = (scenario == 2) ? 0 : 1;
+      $display("slice smoke: record kind %0d interval %0d pattern %0d actual %h", record.kind,
+               record.interval, record.pattern, record.actual);
+      if (scenario == 4) continue;
+      if (index == 0) begin
+        if (record.kind != RECORD_INTERVAL || record.interval != interval
+            || record.actual != expected_signature[interval]
+            || record.expected != table_entries[interval].golden) begin
+          errors++;
+          $display("ERROR interval record wrong");
+        end
+      end else begin
+        if (record.kind != RECORD_PATTERN || record.interval != 1
+            || int'(record.pattern) != index - 1
+            || record.actual != expected_pattern_signature[1][index-1] || record.expected != 0) begin
+          errors++;
+          $display("ERROR pattern record wrong, expected %h",
+                   expected_pattern_signature[1][index-1]);
+        end
+      end
+    end
+    if (scan_en || clamp || reset_req || quiesce_req || cg_en != '1 || scan_in != '0) begin
+      errors++;
+      $display("ERROR partition not back at mission values");
+    end
+
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle  = 0;
+    for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
+      for (int chain = 0; chain < NUM_CHAINS; chain++) begin
+        domain_mask[domain][chain] = (chain % NUM_DOMAINS == domain);
+      end
+    end
+    // The ratioed run goes last, so a window fault there leaves the others checked
+    foreach (SCENARIO_ORDER[index]) begin
+      scenario = SCENARIO_ORDER[index];
+      run_scenario();
+    end
+    if (errors == 0) begin
+      $display("PASS blh_slice_smoke_tb");
+      $finish;
+    end else begin
+      $display("FAIL blh_slice_smoke_tb");
+      $fatal(1);
+    end
+  end
+
+endmodule

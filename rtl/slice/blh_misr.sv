@@ -1,0 +1,117 @@
+// MISR and signature check
+
+module blh_misr
+  import blh_build_pkg::*;
+  import blh_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    seq_misr_active,
+    input  logic                    comp_misr_valid_q1,
+    input  logic                    comp_misr_en_q1,
+    input  logic                    comp_misr_sig_end_q1,
+    input  logic                    comp_misr_rerun_q1,
+    input  logic [  INTERVAL_W-1:0] comp_misr_interval_q1,
+    input  logic [   PATTERN_W-1:0] comp_misr_pattern_q1,
+    input  logic [NUM_CHANNELS-1:0] comp_misr_lanes_q1,
+    input  logic [      MISR_W-1:0] seq_misr_golden,
+    output logic                    misr_seq_result_valid,
+    output logic                    misr_seq_result_rerun,
+    output logic                    misr_seq_result_mismatch,
+    output logic [  INTERVAL_W-1:0] misr_seq_result_interval,
+    output logic [   PATTERN_W-1:0] misr_seq_result_pattern,
+    output logic [      MISR_W-1:0] misr_seq_result_signature
+);
+
+  localparam int unsigned LANE_SPACING = MISR_W / NUM_CHANNELS;
+
+  logic [MISR_W-1:0] misr_q2;
+  logic [MISR_W-1:0] lane_vector;
+  logic [MISR_W-1:0] misr_next;
+  logic update;
+  logic [MISR_W-1:0] signature_q2;
+  logic signature_valid_q2;
+  logic signature_rerun_q2;
+  logic [INTERVAL_W-1:0] signature_interval_q2;
+  logic [PATTERN_W-1:0] signature_pattern_q2;
+  logic result_valid_q3;
+  logic result_rerun_q3;
+  logic result_mismatch_q3;
+  logic [INTERVAL_W-1:0] result_interval_q3;
+  logic [PATTERN_W-1:0] result_pattern_q3;
+  logic [MISR_W-1:0] result_signature_q3;
+
+  // Spread the lanes over the register
+  always_comb begin
+    lane_vector = '0;
+    for (int unsigned lane = 0; lane < NUM_CHANNELS; lane++) begin
+      lane_vector[lane*LANE_SPACING] = comp_misr_lanes_q1[lane];
+    end
+  end
+
+  assign misr_next = {misr_q2[MISR_W-2:0], 1'b0} ^ (misr_q2[MISR_W-1] ? MISR_POLY : '0)
+      ^ lane_vector;
+  assign update = comp_misr_valid_q1 && comp_misr_en_q1;
+
+  // Stage 2: update, and start from 0 after every signature end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      misr_q2 <= '0;
+    end else if (!seq_misr_active) begin
+      misr_q2 <= '0;
+    end else if (update) begin
+      misr_q2 <= comp_misr_sig_end_q1 ? '0 : misr_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      signature_valid_q2 <= 1'b0;
+      signature_rerun_q2 <= 1'b0;
+      signature_interval_q2 <= '0;
+      signature_pattern_q2 <= '0;
+    end else begin
+      signature_valid_q2 <= update && comp_misr_sig_end_q1 && seq_misr_active;
+      signature_rerun_q2 <= comp_misr_rerun_q1;
+      signature_interval_q2 <= comp_misr_interval_q1;
+      signature_pattern_q2 <= comp_misr_pattern_q1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      signature_q2 <= '0;
+    end else if (update && comp_misr_sig_end_q1) begin
+      signature_q2 <= misr_next;
+    end
+  end
+
+  // Stage 3: golden compare
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid_q3 <= 1'b0;
+      result_rerun_q3 <= 1'b0;
+      result_mismatch_q3 <= 1'b0;
+      result_interval_q3 <= '0;
+      result_pattern_q3 <= '0;
+      result_signature_q3 <= '0;
+    end else begin
+      result_valid_q3 <= signature_valid_q2;
+      if (signature_valid_q2) begin
+        result_rerun_q3 <= signature_rerun_q2;
+        result_mismatch_q3 <= (signature_q2 != seq_misr_golden);
+        result_interval_q3 <= signature_interval_q2;
+        result_pattern_q3 <= signature_pattern_q2;
+        result_signature_q3 <= signature_q2;
+      end
+    end
+  end
+
+  assign misr_seq_result_valid = result_valid_q3;
+  assign misr_seq_result_rerun = result_rerun_q3;
+  assign misr_seq_result_mismatch = result_mismatch_q3;
+  assign misr_seq_result_interval = result_interval_q3;
+  assign misr_seq_result_pattern = result_pattern_q3;
+  assign misr_seq_result_signature = result_signature_q3;
+
+endmodule

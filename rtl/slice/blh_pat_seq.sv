@@ -1,0 +1,539 @@
+// Pattern sequencer
+
+module blh_pat_seq
+  import blh_build_pkg::*;
+  import blh_pkg::*;
+#(
+    parameter int unsigned PARTITION = 0
+) (
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               cfg_ate,
+    input  logic                               cfg_diag_en,
+    input  logic                               cfg_diag_first_only,
+    input  logic              [INTERVAL_W-1:0] cfg_num_intervals_m1,
+    input  blh_glb_cfg_t                       glb_cfg,
+    input  blh_slice_ctrl_t                    ctrl,
+    input  blh_table_rsp_t                     down_table_rsp,
+    output blh_prefetch_req_t                  pat_up_prefetch,
+    output blh_record_msg_t                    pat_up_record,
+    input  logic                               seq_scan_start,
+    input  logic                               seq_scan_abort,
+    output logic                               scan_seq_idle,
+    output blh_slice_done_t                    scan_seq_done,
+    output logic                               pat_status_stopped,
+    output logic                               pat_status_rerun_req,
+    output logic                               pat_status_rerun_active,
+    output logic                               pat_status_record_dropped,
+    output logic                               pat_status_ate_active,
+    output logic                               seq_unit_active,
+    output logic                               seq_decomp_active,
+    output logic                               seq_clk_run,
+    output logic                               seq_clk_stop,
+    output logic                               seq_clk_hold,
+    output logic                               seq_clk_record_block,
+    output logic                               seq_clk_cmd_valid,
+    input  logic                               clk_seq_cmd_ready,
+    output logic                               seq_clk_cmd_flush,
+    output logic                               seq_clk_cmd_reseed,
+    output logic              [    PRPG_W-1:0] seq_clk_cmd_seed,
+    output logic              [           3:0] seq_clk_cmd_threshold,
+    output logic                               seq_clk_cmd_weight_en,
+    output logic              [    NUM_TP-1:0] seq_clk_cmd_tp_en,
+    output logic              [INTERVAL_W-1:0] seq_clk_cmd_interval,
+    output logic              [ PATTERN_W-1:0] seq_clk_cmd_pattern,
+    output logic                               seq_clk_cmd_sig_end,
+    output logic                               seq_clk_cmd_rerun,
+    output logic                               seq_clk_cmd_pass_start,
+    input  logic                               clk_seq_idle,
+    input  logic                               clk_seq_stopped,
+    input  logic                               clk_seq_drained,
+    input  logic                               clk_seq_record_stall,
+    input  logic                               misr_seq_result_valid,
+    input  logic                               misr_seq_result_rerun,
+    input  logic                               misr_seq_result_mismatch,
+    input  logic              [INTERVAL_W-1:0] misr_seq_result_interval,
+    input  logic              [ PATTERN_W-1:0] misr_seq_result_pattern,
+    input  logic              [    MISR_W-1:0] misr_seq_result_signature,
+    output logic              [    MISR_W-1:0] seq_misr_golden
+);
+
+  localparam int unsigned GOLDEN_DEPTH = 4;
+  localparam int unsigned GOLDEN_COUNT_W = $clog2(GOLDEN_DEPTH + 1);
+  localparam int unsigned RESULT_W = PATTERN_W + 1;
+  localparam int unsigned SETTLE_CYCLES = 4;
+  localparam int unsigned SETTLE_W = 3;
+
+  typedef enum logic [3:0] {
+    PAT_IDLE = 4'd0,
+    PAT_WAIT_SCAN = 4'd1,
+    PAT_NORMAL = 4'd2,
+    PAT_NORMAL_DRAIN = 4'd3,
+    PAT_RERUN_REQ = 4'd4,
+    PAT_RERUN = 4'd5,
+    PAT_RERUN_DRAIN = 4'd6,
+    PAT_STOP = 4'd7,
+    PAT_ABORT = 4'd8,
+    PAT_DONE = 4'd9
+  } pat_state_e;
+
+  pat_state_e state_q;
+  pat_state_e state_d;
+  logic run_begin;
+  logic abort_event;
+
+  logic prefetch_want_q;
+  logic [INTERVAL_W-1:0] prefetch_entry_q;
+  logic prefetch_outstanding_q;
+  logic prefetch_stale_q;
+  logic prefetch_send;
+  logic prefetch_request;
+  logic [INTERVAL_W-1:0] prefetch_request_entry;
+  logic table_reply;
+  blh_table_entry_t entry_q;
+  logic entry_valid_q;
+
+  logic issuing;
+  logic issue_fire;
+  logic issue_first_q;
+  logic issue_flush_q;
+  logic pass_start_q;
+  logic [INTERVAL_W-1:0] issue_interval_q;
+  logic [PATTERN_W-1:0] issue_pattern_q;
+  logic [PATTERN_W-1:0] issue_patterns_m1_q;
+  logic [NUM_TP-1:0] issue_tp_en_q;
+  logic issue_last_pattern;
+  logic issue_last_interval;
+  logic issue_ready;
+  logic rerun_pass;
+
+  logic golden_push;
+  logic golden_push_ready;
+  logic golden_pop_valid;
+  logic golden_pop;
+  logic [GOLDEN_COUNT_W-1:0] golden_count;
+
+  logic [RESULT_W-1:0] results_q;
+  logic [RESULT_W-1:0] results_expected;
+  logic [MAX_INTERVALS-1:0] fail_bitmap_q;
+  logic [MAX_INTERVALS-1:0] rerun_list_q;
+  logic [MAX_INTERVALS-1:0] rerun_lowest;
+  logic [INTERVAL_W-1:0] rerun_interval_q;
+  logic [INTERVAL_W-1:0] rerun_next_index;
+  logic [RERUN_LIMIT_W-1:0] rerun_timer_q;
+  logic rerun_overflow;
+  logic diag_overflow_q;
+  logic [SETTLE_W-1:0] settle_q;
+  logic drained;
+
+  blh_fail_record_t record_q;
+  logic record_pending_q;
+  logic record_credit_q;
+  logic record_send;
+  logic record_load;
+  logic record_drop;
+  logic record_stalled;
+  logic [TIMEOUT_W-1:0] record_stall_q;
+  logic unused_inputs;
+
+  assign run_begin   = ctrl.start;
+  assign abort_event = seq_scan_abort || ctrl.abort_run;
+  assign rerun_pass  = (state_q == PAT_RERUN) || (state_q == PAT_RERUN_DRAIN);
+
+  // Run state
+  always_comb begin
+    state_d = state_q;
+    case (state_q)
+      PAT_IDLE: begin
+        if (run_begin) begin
+          state_d = PAT_WAIT_SCAN;
+        end
+      end
+      PAT_WAIT_SCAN: begin
+        if (abort_event) begin
+          state_d = PAT_IDLE;
+        end else if (seq_scan_start) begin
+          state_d = PAT_NORMAL;
+        end
+      end
+      PAT_NORMAL: begin
+        if (issue_fire && issue_flush_q) begin
+          state_d = PAT_NORMAL_DRAIN;
+        end
+      end
+      PAT_NORMAL_DRAIN: begin
+        if (drained) begin
+          if (!cfg_ate && cfg_diag_en && (fail_bitmap_q != '0)) begin
+            state_d = PAT_RERUN_REQ;
+          end else begin
+            state_d = PAT_DONE;
+          end
+        end
+      end
+      PAT_RERUN_REQ: begin
+        if (ctrl.rerun_grant) begin
+          state_d = PAT_RERUN;
+        end
+      end
+      PAT_RERUN: begin
+        if (rerun_overflow) begin
+          state_d = PAT_STOP;
+        end else if (issue_fire && issue_flush_q) begin
+          state_d = PAT_RERUN_DRAIN;
+        end
+      end
+      PAT_RERUN_DRAIN: begin
+        if (rerun_overflow) begin
+          state_d = PAT_STOP;
+        end else if (drained) begin
+          if (cfg_diag_first_only || ((rerun_list_q & ~rerun_lowest) == '0)) begin
+            state_d = PAT_DONE;
+          end else begin
+            state_d = PAT_RERUN_REQ;
+          end
+        end
+      end
+      PAT_STOP: begin
+        if (clk_seq_idle) begin
+          state_d = PAT_DONE;
+        end
+      end
+      PAT_ABORT: begin
+        if (clk_seq_idle) begin
+          state_d = PAT_IDLE;
+        end
+      end
+      PAT_DONE: state_d = PAT_IDLE;
+      default:  state_d = PAT_IDLE;
+    endcase
+    if (abort_event && (state_q != PAT_IDLE) && (state_q != PAT_WAIT_SCAN)) begin
+      state_d = PAT_ABORT;
+    end
+    if (run_begin && (state_q == PAT_WAIT_SCAN)) begin
+      state_d = PAT_WAIT_SCAN;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= PAT_IDLE;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // Table prefetch, one request outstanding
+  always_comb begin
+    prefetch_request = 1'b0;
+    prefetch_request_entry = '0;
+    if (run_begin) begin
+      prefetch_request = 1'b1;
+    end else if (issue_fire && issue_first_q && !issue_flush_q && !rerun_pass
+                 && (issue_interval_q != cfg_num_intervals_m1)) begin
+      prefetch_request = 1'b1;
+      prefetch_request_entry = issue_interval_q + 1'b1;
+    end else if (state_q != PAT_RERUN_REQ && state_d == PAT_RERUN_REQ) begin
+      prefetch_request = 1'b1;
+      prefetch_request_entry = rerun_next_index;
+    end
+  end
+
+  assign prefetch_send = prefetch_want_q && !prefetch_outstanding_q;
+  assign table_reply   = down_table_rsp.valid && (down_table_rsp.partition == PART_W'(PARTITION));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefetch_want_q <= 1'b0;
+      prefetch_entry_q <= '0;
+      prefetch_outstanding_q <= 1'b0;
+      prefetch_stale_q <= 1'b0;
+    end else begin
+      if (prefetch_request) begin
+        prefetch_want_q  <= 1'b1;
+        prefetch_entry_q <= prefetch_request_entry;
+      end else if (prefetch_send) begin
+        prefetch_want_q <= 1'b0;
+      end
+      if (prefetch_send) begin
+        prefetch_outstanding_q <= 1'b1;
+      end else if (table_reply) begin
+        prefetch_outstanding_q <= 1'b0;
+      end
+      if (run_begin || (state_d == PAT_ABORT && state_q != PAT_ABORT)) begin
+        prefetch_stale_q <= prefetch_outstanding_q && !table_reply;
+      end else if (table_reply) begin
+        prefetch_stale_q <= 1'b0;
+      end
+      if (state_d == PAT_ABORT && state_q != PAT_ABORT) begin
+        prefetch_want_q <= 1'b0;
+      end
+    end
+  end
+
+  assign pat_up_prefetch = '{valid: prefetch_send, entry: prefetch_entry_q};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_q <= '0;
+      entry_valid_q <= 1'b0;
+    end else if (run_begin || state_q == PAT_ABORT) begin
+      entry_valid_q <= 1'b0;
+    end else if (table_reply && !prefetch_stale_q && (down_table_rsp.entry == prefetch_entry_q)) begin
+      entry_q <= down_table_rsp.data;
+      entry_valid_q <= 1'b1;
+    end else if (issue_fire && issue_first_q && !issue_flush_q) begin
+      entry_valid_q <= 1'b0;
+    end
+  end
+
+  // Lowest failing interval left to rerun
+  function automatic logic [INTERVAL_W-1:0] lowest_index(input logic [MAX_INTERVALS-1:0] bits);
+    logic [INTERVAL_W-1:0] index;
+    index = '0;
+    for (int signed position = MAX_INTERVALS - 1; position >= 0; position--) begin
+      if (bits[position]) begin
+        index = INTERVAL_W'(position);
+      end
+    end
+    return index;
+  endfunction
+
+  assign rerun_lowest = rerun_list_q & (~rerun_list_q + 1'b1);
+  assign rerun_next_index = (state_q == PAT_RERUN_DRAIN) ? lowest_index(
+      rerun_list_q & ~rerun_lowest
+  ) : lowest_index(
+      fail_bitmap_q
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rerun_list_q <= '0;
+      rerun_interval_q <= '0;
+    end else if (state_q == PAT_NORMAL_DRAIN && state_d == PAT_RERUN_REQ) begin
+      rerun_list_q <= fail_bitmap_q;
+      rerun_interval_q <= rerun_next_index;
+    end else if (state_q == PAT_RERUN_DRAIN && state_d == PAT_RERUN_REQ) begin
+      rerun_list_q <= rerun_list_q & ~rerun_lowest;
+      rerun_interval_q <= rerun_next_index;
+    end
+  end
+
+  // Command issue
+  assign issuing = (state_q == PAT_NORMAL) || (state_q == PAT_RERUN);
+  assign issue_last_pattern = issue_first_q ? (entry_q.ctrl.patterns_m1 == '0)
+      : (issue_pattern_q == issue_patterns_m1_q);
+  assign issue_last_interval = rerun_pass || (issue_interval_q == cfg_num_intervals_m1);
+
+  always_comb begin
+    issue_ready = clk_seq_cmd_ready && issuing && !rerun_overflow;
+    if (issue_first_q && !issue_flush_q) begin
+      issue_ready = issue_ready && entry_valid_q && (cfg_ate || rerun_pass || golden_push_ready);
+    end
+  end
+
+  assign issue_fire = issue_ready;
+  assign seq_clk_cmd_valid = issue_fire;
+  assign seq_clk_cmd_flush = issue_flush_q;
+  assign seq_clk_cmd_reseed = issue_first_q;
+  assign seq_clk_cmd_seed = entry_q.seed;
+  assign seq_clk_cmd_threshold = entry_q.ctrl.hold_threshold;
+  assign seq_clk_cmd_weight_en = entry_q.ctrl.weight_en;
+  assign seq_clk_cmd_tp_en = issue_first_q ? entry_q.ctrl.tp_en : issue_tp_en_q;
+  assign seq_clk_cmd_interval = issue_interval_q;
+  assign seq_clk_cmd_pattern = issue_pattern_q;
+  assign seq_clk_cmd_sig_end = rerun_pass || issue_last_pattern;
+  assign seq_clk_cmd_rerun = rerun_pass;
+  assign seq_clk_cmd_pass_start = pass_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_first_q <= 1'b1;
+      issue_flush_q <= 1'b0;
+      pass_start_q <= 1'b1;
+      issue_interval_q <= '0;
+      issue_pattern_q <= '0;
+      issue_patterns_m1_q <= '0;
+      issue_tp_en_q <= '0;
+    end else if ((state_q == PAT_WAIT_SCAN) || (state_d == PAT_RERUN && state_q != PAT_RERUN)) begin
+      issue_first_q <= 1'b1;
+      issue_flush_q <= 1'b0;
+      pass_start_q <= 1'b1;
+      issue_interval_q <= (state_q == PAT_WAIT_SCAN) ? '0 : rerun_interval_q;
+      issue_pattern_q <= '0;
+    end else if (issue_fire) begin
+      pass_start_q <= 1'b0;
+      if (issue_first_q && !issue_flush_q) begin
+        issue_patterns_m1_q <= entry_q.ctrl.patterns_m1;
+        issue_tp_en_q <= entry_q.ctrl.tp_en;
+      end
+      if (!issue_flush_q) begin
+        if (issue_last_pattern) begin
+          issue_pattern_q <= '0;
+          if (issue_last_interval) begin
+            issue_flush_q <= 1'b1;
+            issue_first_q <= 1'b0;
+          end else begin
+            issue_interval_q <= issue_interval_q + 1'b1;
+            issue_first_q <= 1'b1;
+          end
+        end else begin
+          issue_pattern_q <= issue_pattern_q + 1'b1;
+          issue_first_q   <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Golden signatures in interval order
+  assign golden_push = issue_fire && issue_first_q && !issue_flush_q && !cfg_ate && !rerun_pass;
+  assign golden_pop = golden_pop_valid && ((misr_seq_result_valid && !misr_seq_result_rerun)
+      || (state_q == PAT_IDLE) || (state_q == PAT_ABORT));
+
+  blh_fifo #(
+      .DEPTH (GOLDEN_DEPTH),
+      .data_t(logic [MISR_W-1:0])
+  ) golden_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(golden_push),
+      .push_ready(golden_push_ready),
+      .push_data (entry_q.golden),
+      .pop_valid (golden_pop_valid),
+      .pop_ready (golden_pop),
+      .pop_data  (seq_misr_golden),
+      .count     (golden_count)
+  );
+
+  // Interval results and the failing-interval bitmap
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      results_q <= '0;
+      fail_bitmap_q <= '0;
+    end else if (state_q == PAT_WAIT_SCAN) begin
+      results_q <= '0;
+      fail_bitmap_q <= '0;
+    end else if (state_d == PAT_RERUN && state_q != PAT_RERUN) begin
+      results_q <= '0;
+    end else if (misr_seq_result_valid) begin
+      results_q <= results_q + 1'b1;
+      if (!misr_seq_result_rerun && misr_seq_result_mismatch) begin
+        fail_bitmap_q[misr_seq_result_interval] <= 1'b1;
+      end
+    end
+  end
+
+  assign results_expected = rerun_pass ? RESULT_W'(issue_patterns_m1_q) + 1'b1
+      : (cfg_ate ? '0 : RESULT_W'(cfg_num_intervals_m1) + 1'b1);
+
+  // Let the last samples leave the compactor before the pass counts as drained
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+    end else if (!clk_seq_drained) begin
+      settle_q <= '0;
+    end else if (settle_q != SETTLE_W'(SETTLE_CYCLES)) begin
+      settle_q <= settle_q + 1'b1;
+    end
+  end
+
+  assign drained = (settle_q == SETTLE_W'(SETTLE_CYCLES)) && (results_q == results_expected)
+      && !record_pending_q && !misr_seq_result_valid;
+
+  // Rerun time limit from the grant
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rerun_timer_q <= '0;
+    end else if (ctrl.rerun_grant && state_q == PAT_RERUN_REQ) begin
+      rerun_timer_q <= '0;
+    end else if (rerun_pass && !rerun_overflow) begin
+      rerun_timer_q <= rerun_timer_q + 1'b1;
+    end
+  end
+
+  assign rerun_overflow = rerun_pass && (rerun_timer_q >= glb_cfg.rerun_limit);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diag_overflow_q <= 1'b0;
+    end else if (state_q == PAT_WAIT_SCAN) begin
+      diag_overflow_q <= 1'b0;
+    end else if (rerun_overflow) begin
+      diag_overflow_q <= 1'b1;
+    end
+  end
+
+  // Fail records, one credit
+  assign record_load = misr_seq_result_valid && (misr_seq_result_rerun
+      || misr_seq_result_mismatch) && !(state_q == PAT_ABORT) && !(state_q == PAT_STOP);
+  assign record_send = record_pending_q && record_credit_q;
+  assign record_stalled = record_pending_q && !record_credit_q && !rerun_pass
+      && (clk_seq_record_stall || (state_q == PAT_NORMAL_DRAIN));
+  assign record_drop = (record_stalled && (record_stall_q >= glb_cfg.log_stall_limit))
+      || (record_pending_q && !record_send && ((state_q == PAT_ABORT) || (state_q == PAT_STOP)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_q <= '0;
+      record_pending_q <= 1'b0;
+    end else if (record_load) begin
+      record_pending_q <= 1'b1;
+      record_q.kind <= misr_seq_result_rerun ? RECORD_PATTERN : RECORD_INTERVAL;
+      record_q.partition <= PART_W'(PARTITION);
+      record_q.interval <= misr_seq_result_interval;
+      record_q.pattern <= misr_seq_result_rerun ? misr_seq_result_pattern : '0;
+      record_q.expected <= misr_seq_result_rerun ? '0 : seq_misr_golden;
+      record_q.actual <= misr_seq_result_signature;
+    end else if (record_send || record_drop) begin
+      record_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_stall_q <= '0;
+    end else if (!record_pending_q || record_load) begin
+      record_stall_q <= '0;
+    end else if (record_stalled && record_stall_q != '1) begin
+      record_stall_q <= record_stall_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_credit_q <= 1'b1;
+    end else if (record_send) begin
+      record_credit_q <= 1'b0;
+    end else if (ctrl.record_credit) begin
+      record_credit_q <= 1'b1;
+    end
+  end
+
+  assign pat_up_record = '{valid: record_send, record: record_q};
+  assign seq_clk_record_block = record_pending_q || misr_seq_result_valid;
+
+  // Engine controls and status
+  assign seq_clk_run = (state_q == PAT_NORMAL) || (state_q == PAT_NORMAL_DRAIN)
+      || (state_q == PAT_RERUN_REQ) || (state_q == PAT_RERUN) || (state_q == PAT_RERUN_DRAIN);
+  assign seq_clk_stop = (state_q == PAT_STOP) || (state_q == PAT_ABORT) || rerun_overflow;
+  assign seq_clk_hold = ctrl.hold;
+  assign seq_unit_active = seq_clk_run;
+  assign seq_decomp_active = seq_clk_run && cfg_ate;
+  assign scan_seq_idle = clk_seq_idle;
+
+  assign scan_seq_done = '{
+          valid: (state_q == PAT_DONE),
+          result: (!cfg_ate && fail_bitmap_q != '0) ? RESULT_FAIL : RESULT_PASS,
+          fail_bitmap: fail_bitmap_q,
+          diag_overflow: diag_overflow_q
+      };
+
+  assign pat_status_stopped = clk_seq_stopped;
+  assign pat_status_rerun_req = (state_q == PAT_RERUN_REQ);
+  assign pat_status_rerun_active = rerun_pass;
+  assign pat_status_record_dropped = record_drop && record_stalled;
+  assign pat_status_ate_active = seq_decomp_active;
+
+  assign unused_inputs = ^{ctrl.abort_budget, ctrl.recover, golden_count, glb_cfg.quiesce_timeout,
+                           glb_cfg.reset_timeout};
+
+endmodule

@@ -1,0 +1,422 @@
+// Partition slice
+
+module blh_slice
+  import blh_build_pkg::*;
+  import blh_pkg::*;
+  import blh_seq_pkg::*;
+#(
+    parameter int unsigned PARTITION = 0
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              por_n,
+    input  logic                              guard_freeze,
+    input  logic                              phase_ref,
+    input  blh_snap_word_t                    fabric_slice_snap_word,
+    input  blh_glb_cfg_t                      fabric_slice_glb_cfg,
+    input  blh_slice_down_t                   fabric_slice_down,
+    output blh_slice_up_t                     slice_fabric_up,
+    output logic            [ NUM_CHAINS-1:0] part_scan_in,
+    input  logic            [ NUM_CHAINS-1:0] part_scan_out,
+    output logic                              part_scan_en,
+    output logic            [     NUM_TP-1:0] part_tp_en,
+    output logic            [NUM_DOMAINS-1:0] part_cg_en,
+    output logic                              part_clamp,
+    output logic                              part_reset_req,
+    input  logic                              part_reset_done,
+    output logic                              part_quiesce_req,
+    input  logic                              part_quiesce_ack
+);
+
+  logic [RUN_CFG_W-1:0] run_bits_q;
+  logic run_write;
+  blh_run_cfg_t run_cfg;
+
+  blh_guard_state_t guard_seq_state;
+  blh_part_ctrl_t seq_guard_ctrl;
+  blh_guard_flags_t seq_guard_flags;
+  blh_seq_status_t seq_status;
+  blh_part_ctrl_t part_ctrl;
+  blh_part_ctrl_t scan_seq_ctrl;
+  logic seq_scan_start;
+  logic seq_scan_abort;
+  logic scan_seq_idle;
+  blh_slice_done_t scan_seq_done;
+
+  logic pat_status_stopped;
+  logic pat_status_rerun_req;
+  logic pat_status_rerun_active;
+  logic pat_status_record_dropped;
+  logic pat_status_ate_active;
+  logic seq_unit_active;
+  logic seq_decomp_active;
+  logic seq_clk_run;
+  logic seq_clk_stop;
+  logic seq_clk_hold;
+  logic seq_clk_record_block;
+  logic seq_clk_cmd_valid;
+  logic clk_seq_cmd_ready;
+  logic seq_clk_cmd_flush;
+  logic seq_clk_cmd_reseed;
+  logic [PRPG_W-1:0] seq_clk_cmd_seed;
+  logic [3:0] seq_clk_cmd_threshold;
+  logic seq_clk_cmd_weight_en;
+  logic [NUM_TP-1:0] seq_clk_cmd_tp_en;
+  logic [INTERVAL_W-1:0] seq_clk_cmd_interval;
+  logic [PATTERN_W-1:0] seq_clk_cmd_pattern;
+  logic seq_clk_cmd_sig_end;
+  logic seq_clk_cmd_rerun;
+  logic seq_clk_cmd_pass_start;
+  logic clk_seq_idle;
+  logic clk_seq_stopped;
+  logic clk_seq_drained;
+  logic clk_seq_record_stall;
+  logic clk_seq_scan_en;
+  logic [NUM_TP-1:0] clk_seq_tp_en;
+  logic [NUM_DOMAINS-1:0] clk_seq_cg_en;
+
+  logic decomp_clk_in_valid;
+  logic [NUM_CHANNELS-1:0] decomp_clk_in_data;
+  logic clk_decomp_in_pop;
+  logic decomp_clk_mask_ready;
+  logic decomp_clk_out_room;
+  logic clk_decomp_out_take;
+  logic decomp_up_ate_in_credit;
+  logic [NUM_CHAINS-1:0] decomp_comp_mask;
+  logic comp_decomp_mask_take;
+
+  logic clk_prpg_step;
+  logic clk_prpg_flush;
+  logic clk_prpg_clear;
+  logic clk_prpg_reseed;
+  logic [PRPG_W-1:0] clk_prpg_seed;
+  logic [3:0] clk_prpg_threshold;
+  logic clk_prpg_weight_en;
+  logic [NUM_CHANNELS-1:0] clk_prpg_inject;
+  logic [NUM_CHAINS-1:0] prpg_part_scan_in;
+
+  logic clk_comp_sample;
+  logic clk_comp_misr_en;
+  logic clk_comp_sig_end;
+  logic clk_comp_ate_out;
+  logic clk_comp_first;
+  logic clk_comp_rerun;
+  logic [INTERVAL_W-1:0] clk_comp_interval;
+  logic [PATTERN_W-1:0] clk_comp_pattern;
+  logic comp_misr_valid_q1;
+  logic comp_misr_en_q1;
+  logic comp_misr_sig_end_q1;
+  logic comp_misr_rerun_q1;
+  logic [INTERVAL_W-1:0] comp_misr_interval_q1;
+  logic [PATTERN_W-1:0] comp_misr_pattern_q1;
+  logic [NUM_CHANNELS-1:0] comp_misr_lanes_q1;
+  blh_ate_beat_t comp_up_ate_out_q2;
+
+  logic misr_seq_result_valid;
+  logic misr_seq_result_rerun;
+  logic misr_seq_result_mismatch;
+  logic [INTERVAL_W-1:0] misr_seq_result_interval;
+  logic [PATTERN_W-1:0] misr_seq_result_pattern;
+  logic [MISR_W-1:0] misr_seq_result_signature;
+  logic [MISR_W-1:0] seq_misr_golden;
+
+  blh_prefetch_req_t pat_up_prefetch;
+  blh_record_msg_t pat_up_record;
+
+  // Run registers, written only by this partition's snapshot
+  assign run_write = fabric_slice_snap_word.valid
+      && (fabric_slice_snap_word.partition == PART_W'(PARTITION));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_bits_q <= '0;
+    end else if (run_write) begin
+      for (int unsigned position = 0; position < RUN_CFG_W; position++) begin
+        if (position / DATA_W == int'(fabric_slice_snap_word.index)) begin
+          run_bits_q[position] <= fabric_slice_snap_word.data[position%DATA_W];
+        end
+      end
+    end
+  end
+
+  assign run_cfg = blh_run_cfg_t'(run_bits_q);
+
+  // Partition sequencer and guard
+  blh_part_seq part_seq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .guard_freeze    (guard_freeze),
+      .glb_cfg         (fabric_slice_glb_cfg),
+      .ctrl            (fabric_slice_down.ctrl),
+      .part_reset_done (part_reset_done),
+      .part_quiesce_ack(part_quiesce_ack),
+      .guard_seq_state (guard_seq_state),
+      .seq_scan_start  (seq_scan_start),
+      .seq_scan_abort  (seq_scan_abort),
+      .scan_seq_idle   (scan_seq_idle),
+      .scan_seq_done   (scan_seq_done),
+      .scan_seq_ctrl   (scan_seq_ctrl),
+      .seq_guard_ctrl  (seq_guard_ctrl),
+      .seq_guard_flags (seq_guard_flags),
+      .seq_status      (seq_status)
+  );
+
+  blh_part_guard part_guard (
+      .clk            (clk),
+      .por_n          (por_n),
+      .guard_freeze   (guard_freeze),
+      .seq_guard_ctrl (seq_guard_ctrl),
+      .seq_guard_flags(seq_guard_flags),
+      .part_ctrl      (part_ctrl),
+      .guard_seq_state(guard_seq_state)
+  );
+
+  // Engine values offered to the sequencer while in test
+  assign scan_seq_ctrl = '{
+          scan_en: clk_seq_scan_en,
+          tp_en: clk_seq_tp_en,
+          cg_en: clk_seq_cg_en,
+          clamp: 1'b1,
+          reset_req: 1'b0,
+          quiesce_req: 1'b1
+      };
+
+  // Pattern sequencer
+  blh_pat_seq #(
+      .PARTITION(PARTITION)
+  ) pat_seq (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .cfg_ate                  (run_cfg.mode),
+      .cfg_diag_en              (run_cfg.diag_en),
+      .cfg_diag_first_only      (run_cfg.diag_first_only),
+      .cfg_num_intervals_m1     (run_cfg.num_intervals_m1),
+      .glb_cfg                  (fabric_slice_glb_cfg),
+      .ctrl                     (fabric_slice_down.ctrl),
+      .down_table_rsp           (fabric_slice_down.table_rsp),
+      .pat_up_prefetch          (pat_up_prefetch),
+      .pat_up_record            (pat_up_record),
+      .seq_scan_start           (seq_scan_start),
+      .seq_scan_abort           (seq_scan_abort),
+      .scan_seq_idle            (scan_seq_idle),
+      .scan_seq_done            (scan_seq_done),
+      .pat_status_stopped       (pat_status_stopped),
+      .pat_status_rerun_req     (pat_status_rerun_req),
+      .pat_status_rerun_active  (pat_status_rerun_active),
+      .pat_status_record_dropped(pat_status_record_dropped),
+      .pat_status_ate_active    (pat_status_ate_active),
+      .seq_unit_active          (seq_unit_active),
+      .seq_decomp_active        (seq_decomp_active),
+      .seq_clk_run              (seq_clk_run),
+      .seq_clk_stop             (seq_clk_stop),
+      .seq_clk_hold             (seq_clk_hold),
+      .seq_clk_record_block     (seq_clk_record_block),
+      .seq_clk_cmd_valid        (seq_clk_cmd_valid),
+      .clk_seq_cmd_ready        (clk_seq_cmd_ready),
+      .seq_clk_cmd_flush        (seq_clk_cmd_flush),
+      .seq_clk_cmd_reseed       (seq_clk_cmd_reseed),
+      .seq_clk_cmd_seed         (seq_clk_cmd_seed),
+      .seq_clk_cmd_threshold    (seq_clk_cmd_threshold),
+      .seq_clk_cmd_weight_en    (seq_clk_cmd_weight_en),
+      .seq_clk_cmd_tp_en        (seq_clk_cmd_tp_en),
+      .seq_clk_cmd_interval     (seq_clk_cmd_interval),
+      .seq_clk_cmd_pattern      (seq_clk_cmd_pattern),
+      .seq_clk_cmd_sig_end      (seq_clk_cmd_sig_end),
+      .seq_clk_cmd_rerun        (seq_clk_cmd_rerun),
+      .seq_clk_cmd_pass_start   (seq_clk_cmd_pass_start),
+      .clk_seq_idle             (clk_seq_idle),
+      .clk_seq_stopped          (clk_seq_stopped),
+      .clk_seq_drained          (clk_seq_drained),
+      .clk_seq_record_stall     (clk_seq_record_stall),
+      .misr_seq_result_valid    (misr_seq_result_valid),
+      .misr_seq_result_rerun    (misr_seq_result_rerun),
+      .misr_seq_result_mismatch (misr_seq_result_mismatch),
+      .misr_seq_result_interval (misr_seq_result_interval),
+      .misr_seq_result_pattern  (misr_seq_result_pattern),
+      .misr_seq_result_signature(misr_seq_result_signature),
+      .seq_misr_golden          (seq_misr_golden)
+  );
+
+  // Clock controller
+  blh_clk_ctrl clk_ctrl (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .phase_ref             (phase_ref),
+      .cfg_ate               (run_cfg.mode),
+      .cfg_divider_m1        (run_cfg.divider_m1),
+      .cfg_ratio             (run_cfg.ratio),
+      .cfg_stagger           (run_cfg.stagger),
+      .cfg_pulses            (run_cfg.pulses),
+      .cfg_dead_pre          (run_cfg.dead_pre),
+      .cfg_dead_post         (run_cfg.dead_post),
+      .cfg_chain_len_m1      (run_cfg.chain_len_m1),
+      .cfg_ate_init_cycles   (run_cfg.ate_init_cycles),
+      .seq_clk_run           (seq_clk_run),
+      .seq_clk_stop          (seq_clk_stop),
+      .seq_clk_hold          (seq_clk_hold),
+      .seq_clk_record_block  (seq_clk_record_block),
+      .seq_clk_cmd_valid     (seq_clk_cmd_valid),
+      .clk_seq_cmd_ready     (clk_seq_cmd_ready),
+      .seq_clk_cmd_flush     (seq_clk_cmd_flush),
+      .seq_clk_cmd_reseed    (seq_clk_cmd_reseed),
+      .seq_clk_cmd_seed      (seq_clk_cmd_seed),
+      .seq_clk_cmd_threshold (seq_clk_cmd_threshold),
+      .seq_clk_cmd_weight_en (seq_clk_cmd_weight_en),
+      .seq_clk_cmd_tp_en     (seq_clk_cmd_tp_en),
+      .seq_clk_cmd_interval  (seq_clk_cmd_interval),
+      .seq_clk_cmd_pattern   (seq_clk_cmd_pattern),
+      .seq_clk_cmd_sig_end   (seq_clk_cmd_sig_end),
+      .seq_clk_cmd_rerun     (seq_clk_cmd_rerun),
+      .seq_clk_cmd_pass_start(seq_clk_cmd_pass_start),
+      .misr_clk_result_valid (misr_seq_result_valid),
+      .decomp_clk_in_valid   (decomp_clk_in_valid),
+      .decomp_clk_in_data    (decomp_clk_in_data),
+      .clk_decomp_in_pop     (clk_decomp_in_pop),
+      .decomp_clk_mask_ready (decomp_clk_mask_ready),
+      .decomp_clk_out_room   (decomp_clk_out_room),
+      .clk_decomp_out_take   (clk_decomp_out_take),
+      .clk_prpg_step         (clk_prpg_step),
+      .clk_prpg_flush        (clk_prpg_flush),
+      .clk_prpg_clear        (clk_prpg_clear),
+      .clk_prpg_reseed       (clk_prpg_reseed),
+      .clk_prpg_seed         (clk_prpg_seed),
+      .clk_prpg_threshold    (clk_prpg_threshold),
+      .clk_prpg_weight_en    (clk_prpg_weight_en),
+      .clk_prpg_inject       (clk_prpg_inject),
+      .clk_comp_sample       (clk_comp_sample),
+      .clk_comp_misr_en      (clk_comp_misr_en),
+      .clk_comp_sig_end      (clk_comp_sig_end),
+      .clk_comp_ate_out      (clk_comp_ate_out),
+      .clk_comp_first        (clk_comp_first),
+      .clk_comp_rerun        (clk_comp_rerun),
+      .clk_comp_interval     (clk_comp_interval),
+      .clk_comp_pattern      (clk_comp_pattern),
+      .clk_seq_scan_en       (clk_seq_scan_en),
+      .clk_seq_tp_en         (clk_seq_tp_en),
+      .clk_seq_cg_en         (clk_seq_cg_en),
+      .clk_seq_idle          (clk_seq_idle),
+      .clk_seq_stopped       (clk_seq_stopped),
+      .clk_seq_drained       (clk_seq_drained),
+      .clk_seq_record_stall  (clk_seq_record_stall)
+  );
+
+  // Pattern generator
+  blh_prpg prpg (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .seq_prpg_active   (seq_unit_active),
+      .cfg_ate           (run_cfg.mode),
+      .cfg_ate_count_log2(run_cfg.ate_group_count_log2),
+      .cfg_weight        (run_cfg.weight),
+      .clk_prpg_step     (clk_prpg_step),
+      .clk_prpg_flush    (clk_prpg_flush),
+      .clk_prpg_clear    (clk_prpg_clear),
+      .clk_prpg_reseed   (clk_prpg_reseed),
+      .clk_prpg_seed     (clk_prpg_seed),
+      .clk_prpg_threshold(clk_prpg_threshold),
+      .clk_prpg_weight_en(clk_prpg_weight_en),
+      .clk_prpg_inject   (clk_prpg_inject),
+      .prpg_part_scan_in (prpg_part_scan_in)
+  );
+
+  // Decompressor
+  blh_decomp decomp (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .seq_decomp_active      (seq_decomp_active),
+      .cfg_ate_count_log2     (run_cfg.ate_group_count_log2),
+      .cfg_ate_init_cycles    (run_cfg.ate_init_cycles),
+      .cfg_chain_len_m1       (run_cfg.chain_len_m1),
+      .down_ate_in            (fabric_slice_down.ate_in),
+      .down_ate_out_credit    (fabric_slice_down.ate_out_credit),
+      .decomp_up_ate_in_credit(decomp_up_ate_in_credit),
+      .decomp_clk_in_valid    (decomp_clk_in_valid),
+      .decomp_clk_in_data     (decomp_clk_in_data),
+      .clk_decomp_in_pop      (clk_decomp_in_pop),
+      .decomp_clk_mask_ready  (decomp_clk_mask_ready),
+      .decomp_clk_out_room    (decomp_clk_out_room),
+      .clk_decomp_out_take    (clk_decomp_out_take),
+      .decomp_comp_mask       (decomp_comp_mask),
+      .comp_decomp_mask_take  (comp_decomp_mask_take)
+  );
+
+  // Compactor
+  blh_compactor compactor (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cfg_ate              (run_cfg.mode),
+      .cfg_ate_count_log2   (run_cfg.ate_group_count_log2),
+      .cfg_chain_mask       (run_cfg.chain_mask),
+      .clk_comp_sample      (clk_comp_sample),
+      .clk_comp_misr_en     (clk_comp_misr_en),
+      .clk_comp_sig_end     (clk_comp_sig_end),
+      .clk_comp_ate_out     (clk_comp_ate_out),
+      .clk_comp_first       (clk_comp_first),
+      .clk_comp_rerun       (clk_comp_rerun),
+      .clk_comp_interval    (clk_comp_interval),
+      .clk_comp_pattern     (clk_comp_pattern),
+      .part_scan_out        (part_scan_out),
+      .decomp_comp_mask     (decomp_comp_mask),
+      .comp_decomp_mask_take(comp_decomp_mask_take),
+      .comp_misr_valid_q1   (comp_misr_valid_q1),
+      .comp_misr_en_q1      (comp_misr_en_q1),
+      .comp_misr_sig_end_q1 (comp_misr_sig_end_q1),
+      .comp_misr_rerun_q1   (comp_misr_rerun_q1),
+      .comp_misr_interval_q1(comp_misr_interval_q1),
+      .comp_misr_pattern_q1 (comp_misr_pattern_q1),
+      .comp_misr_lanes_q1   (comp_misr_lanes_q1),
+      .comp_up_ate_out_q2   (comp_up_ate_out_q2)
+  );
+
+  // MISR
+  blh_misr misr (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .seq_misr_active          (seq_unit_active),
+      .comp_misr_valid_q1       (comp_misr_valid_q1),
+      .comp_misr_en_q1          (comp_misr_en_q1),
+      .comp_misr_sig_end_q1     (comp_misr_sig_end_q1),
+      .comp_misr_rerun_q1       (comp_misr_rerun_q1),
+      .comp_misr_interval_q1    (comp_misr_interval_q1),
+      .comp_misr_pattern_q1     (comp_misr_pattern_q1),
+      .comp_misr_lanes_q1       (comp_misr_lanes_q1),
+      .seq_misr_golden          (seq_misr_golden),
+      .misr_seq_result_valid    (misr_seq_result_valid),
+      .misr_seq_result_rerun    (misr_seq_result_rerun),
+      .misr_seq_result_mismatch (misr_seq_result_mismatch),
+      .misr_seq_result_interval (misr_seq_result_interval),
+      .misr_seq_result_pattern  (misr_seq_result_pattern),
+      .misr_seq_result_signature(misr_seq_result_signature)
+  );
+
+  // Partition ports
+  assign part_scan_in = prpg_part_scan_in;
+  assign part_scan_en = part_ctrl.scan_en;
+  assign part_tp_en = part_ctrl.tp_en;
+  assign part_cg_en = part_ctrl.cg_en;
+  assign part_clamp = part_ctrl.clamp;
+  assign part_reset_req = part_ctrl.reset_req;
+  assign part_quiesce_req = part_ctrl.quiesce_req;
+
+  // Status and messages to the fabric
+  assign slice_fabric_up.status = '{
+          busy: seq_status.busy,
+          out_of_service: seq_status.out_of_service,
+          guarded: seq_status.guarded,
+          recovering: seq_status.recovering,
+          faulted: seq_status.faulted,
+          stopped: pat_status_stopped,
+          rerun_req: pat_status_rerun_req,
+          rerun_active: pat_status_rerun_active,
+          record_dropped: pat_status_record_dropped,
+          ate_active: pat_status_ate_active,
+          ate_group_base: run_cfg.ate_group_base,
+          ate_group_count_log2: run_cfg.ate_group_count_log2,
+          done: seq_status.done
+      };
+  assign slice_fabric_up.prefetch = pat_up_prefetch;
+  assign slice_fabric_up.record = pat_up_record;
+  assign slice_fabric_up.ate_out = comp_up_ate_out_q2;
+  assign slice_fabric_up.ate_in_credit = decomp_up_ate_in_credit;
+
+endmodule
