@@ -269,6 +269,10 @@ of the last shift pulse of a load:
 * The first shift pulse of the next load is in the first cycle at or after
   ``tc + dead_post + 1`` that ends at a rising edge of every domain.
 
+``tp_en`` takes an interval's value after the capture window of the
+previous pattern has ended and before the first shift pulse of the
+interval's first load, so every capture of the interval sees it.
+
 One pulse in a domain is a stuck-at capture, and two are launch and capture.
 The per-pattern overhead is the number of cycles from ``t0`` to the first
 shift pulse of the next load, minus ``S``. With ``S`` = 2, every domain at
@@ -429,8 +433,9 @@ later unload, and after its own flush, sends a pattern record holding the
 signature of that single unload (the MISR starts from 0 for each). Pattern
 record ``p`` covers pattern ``p``'s response.
 
-A rerun that has not finished ``RERUN_LIMIT`` cycles after its grant ends at
-once with diag overflow set. The run's result and failing-interval bitmap
+Each rerun asks for its own grant, and the grant goes to one requesting
+partition whenever no rerun is active. A rerun that has not finished
+``RERUN_LIMIT`` cycles after its grant ends at once with diag overflow set. The run's result and failing-interval bitmap
 never depend on the fail log.
 
 Fail log
