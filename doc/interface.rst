@@ -267,7 +267,11 @@ of the last shift pulse of a load:
   1`` if no domain pulses), ``scan_en`` is 1 from cycle ``tc + 1``, and
   ``dead_post`` cycles follow with ``scan_en`` = 1 and no pulse.
 * The first shift pulse of the next load is in the first cycle at or after
-  ``tc + dead_post + 1`` that ends at a rising edge of every domain.
+  ``tc + dead_post + 1`` that ends at a rising edge of every domain. It need
+  not fall on the grid of the previous load's shift pulses.
+
+For a ratioed domain these rules place the pulse cycle, the last cycle of its
+window. The earlier cycles of the window may fall in the dead time.
 
 ``tp_en`` takes an interval's value after the capture window of the
 previous pattern has ended and before the first shift pulse of the
@@ -414,7 +418,9 @@ nothing more. Each real unload (every pattern's response, in order) produces
 ``L`` output words. Output bit ``i`` is the XOR of every compactor lane ``l``
 with ``l mod W = i``. A load shift waits until every owned input group has a
 beat and every owned output group has room. The flush waits for output room
-only. The MISR and the golden compare are off in ATE mode, and a run that
+only. The interval table still sets each interval's pattern count and
+``tp_en``, and its seeds, golden signatures, weights and hold thresholds are
+unused. The MISR and the golden compare are off in ATE mode, and a run that
 completes reports PASS. When an ATE run ends, whether completed or aborted,
 input beats still queued for its groups are discarded, so the next run of
 those groups starts from an empty stream. A pattern takes at least ``(Mw + ate_init_cycles + L)
@@ -442,7 +448,7 @@ Fail log
 ~~~~~~~~
 
 Records reach a 16-entry FIFO. Interval records (kind 0) hold partition,
-interval, expected and actual signature. Pattern records (kind 1) hold
+interval, expected and actual signature, with pattern 0. Pattern records (kind 1) hold
 partition, interval, pattern and actual signature, with expected 0. In the
 normal pass, a slice whose interval record cannot be accepted stalls at its
 next pattern boundary for at most ``LOG_STALL_LIMIT`` cycles, then drops the
@@ -591,8 +597,8 @@ Snapshot
 At admission the snapshot copies the partition's configuration registers into
 the slice's run registers and its interval table entries ``0`` to
 ``num_intervals - 1`` from the shadow table into the active table, one entry
-per cycle. It computes a CRC-32C over the copied entries and compares it with
-``EXPECTED_CRC``. The CRC is the standard reflected CRC-32C (polynomial
+per cycle. It computes a CRC-32C over the copied entries, taken in entry order as one byte stream, and compares it
+with ``EXPECTED_CRC``. The CRC is the standard reflected CRC-32C (polynomial
 1EDC6F41h, initial value FFFFFFFFh, final XOR FFFFFFFFh) over the bytes of
 each entry's five words in the order seed low, seed high, golden low, golden
 high, control, each word least significant byte first.

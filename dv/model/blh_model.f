@@ -1,0 +1,2 @@
++incdir+dv/model
+dv/model/blh_model_pkg.sv

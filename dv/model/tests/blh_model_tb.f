@@ -1,0 +1,2 @@
+-f dv/model/blh_model.f
+dv/model/tests/blh_model_tb.sv
