@@ -22,6 +22,9 @@ COMMON_TESTS ?= \
 # Test targets run by make test
 TEST_TARGETS ?= \
 	test-common \
+	galois-check \
+	sample-test \
+	fault-coverage \
 	test-model \
 	test-access \
 	test-sched \

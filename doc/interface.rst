@@ -454,7 +454,9 @@ normal pass, a slice whose interval record cannot be accepted stalls at its
 next pattern boundary for at most ``LOG_STALL_LIMIT`` cycles, then drops the
 record and counts it in ``FAILLOG_STATUS.dropped``. A rerun waits for the log
 without dropping, within its rerun limit. Records from different slices are
-taken round-robin. The order of records of one slice is kept.
+taken round-robin. The order of records of one slice is kept. A record still
+waiting when its run is aborted, or when its rerun reaches the limit, is
+discarded without being counted.
 
 Result codes
 ------------
