@@ -491,7 +491,8 @@ Fault reports
 
 The report stream holds at most one report per partition. A partition whose
 report has not yet been taken is not admitted again, so no report is lost or
-overwritten. Among waiting reports the order is free. ``sm_fault_valid``
+overwritten. Among waiting reports the order is free, and so is the order of two run
+ends of different partitions in one cycle. ``sm_fault_valid``
 holds with its fields until ``sm_fault_ready`` is high.
 
 Scheduler
@@ -510,8 +511,9 @@ round-robin among equals.
 * A pending partition whose cost alone exceeds ``BUDGET`` ends at once with
   BUDGET.
 * The best eligible pending partition is admitted if its cost fits the
-  enforced budget minus the counted sum. If it does not fit, nothing of lower
-  priority is admitted until it does.
+  enforced budget minus the counted sum. Among equal keys the first in
+  round-robin order that fits is admitted. If none of them fits, nothing of
+  lower priority is admitted until one does.
 
 Budget
 ~~~~~~
@@ -526,7 +528,10 @@ once the held runs have stopped. While a decrease is pending, nothing is
 admitted or resumed. A held run whose cost alone exceeds ``BUDGET``, or that
 stays held ``HOLD_LIMIT`` cycles, ends through the abort exit with BUDGET.
 Held runs resume in priority order as budget frees, before any new admission
-of equal or lower priority. A hold that lands on an interval boundary
+of equal or lower priority. A run held while its snapshot is still copying
+is started with its hold already set, and reports stopped before its first
+pulse. If it must end for budget before it starts, it ends with BUDGET
+without touching the partition. A hold that lands on an interval boundary
 reseeds and compares that boundary exactly once.
 
 Aborts
@@ -535,7 +540,12 @@ Aborts
 ``sm_abort[p]`` and ``CMD_ABORT`` bit ``p`` end partition ``p``'s pending
 request, its admission, or its run. An abort and a request for one partition
 in the same cycle: the abort wins and the request is dropped. An abort when
-nothing is pending or running for that partition has no effect.
+nothing is pending or running for that partition has no effect. An abort of
+a run that also has a new request pending behind it ends both, the run with
+its own ``sm_done`` ABORTED through the exit and the pending request with
+another. A second abort that arrives before the first cancellation's
+``sm_done`` has gone out merges into it. A request that arrives after an
+abort is kept.
 
 ============================================== =================================
 Partition state when the abort arrives         Outcome
@@ -590,7 +600,8 @@ and the partition stays out of service. A faulted partition leaves that state
 only by ``CMD_RECOVER`` or ``por_n``. ``CMD_RECOVER`` restarts the exit from
 the reset handshake, with its timeouts, and ends with ``sm_done``. Its result
 is RECOVERED when the exit completes, or RESET_TIMEOUT again. A recover for a
-partition that is not faulted has no effect. Every expiry releases the run's
+partition that is not faulted has no effect. A recover waits until the
+partition's previous fault report has been taken. Every expiry releases the run's
 cost.
 
 Snapshot

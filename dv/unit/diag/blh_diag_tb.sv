@@ -1,0 +1,250 @@
+// Diag unit testbench
+
+module blh_diag_tb;
+  import blh_build_pkg::*;
+  import blh_pkg::*;
+  import blh_diag_tb_pkg::*;
+
+  localparam int unsigned UP_STAGES = FABRIC_STAGES + 1;
+
+  logic clk;
+  blh_diag_if vif (.clk(clk));
+
+  blh_slice_status_t slice_status[NUM_PARTITIONS];
+  blh_slice_status_t [NUM_PARTITIONS-1:0] central_status;
+  blh_slice_status_t [NUM_PARTITIONS-1:0] up_q[UP_STAGES];
+  logic [NUM_PARTITIONS-1:0] grant_q[FABRIC_STAGES];
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  blh_diag dut (
+      .clk                      (clk),
+      .rst_n                    (vif.rst_n),
+      .fabric_diag_record       (vif.record),
+      .diag_fabric_record_ready (vif.record_ready),
+      .fabric_diag_status       (central_status),
+      .diag_fabric_rerun_grant  (vif.rerun_grant),
+      .sched_diag_end           (vif.sched_end),
+      .diag_sched_report_pending(vif.report_pending),
+      .sm_done                  (vif.sm_done),
+      .sm_result                (vif.sm_result),
+      .sm_fault_valid           (vif.fault_valid),
+      .sm_fault_ready           (vif.fault_ready),
+      .sm_fault_partition       (vif.fault_partition),
+      .sm_fault_code            (vif.fault_code),
+      .sm_fault_interval        (vif.fault_interval),
+      .irq                      (vif.irq),
+      .diag_access_log          (vif.log),
+      .access_diag_log_pop      (vif.log_pop),
+      .diag_access_irq          (vif.irq_status),
+      .access_diag_irq_clear    (vif.irq_clear),
+      .access_diag_irq_enable   (vif.irq_enable),
+      .diag_access_result       (vif.result)
+  );
+
+  // Model the fabric registers in both directions
+  always_ff @(posedge clk) begin
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      up_q[0][p] <= vif.rst_n ? slice_status[p] : '0;
+    end
+    for (int unsigned stage = 1; stage < UP_STAGES; stage++) begin
+      up_q[stage] <= up_q[stage-1];
+    end
+    grant_q[0] <= vif.rerun_grant;
+    for (int unsigned stage = 1; stage < FABRIC_STAGES; stage++) begin
+      grant_q[stage] <= grant_q[stage-1];
+    end
+  end
+
+  assign central_status = up_q[UP_STAGES-1];
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      vif.status[p] = central_status[p];
+    end
+  end
+
+  diag_env env;
+  bit running;
+  int unsigned irq_errors;
+  blh_irq_t enable_prev;
+
+  // Step the environment once per cycle
+  always @(posedge clk) begin
+    if (running && vif.rst_n) begin
+      blh_slice_status_t next_status[NUM_PARTITIONS];
+      env.step();
+      if (vif.irq != ((vif.irq_status & enable_prev) != '0)) begin
+        irq_errors++;
+      end
+      enable_prev = vif.irq_enable;
+      for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+        next_status[p] = slice_status[p];
+      end
+      env.drive(next_status, grant_q[FABRIC_STAGES-1]);
+      for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+        slice_status[p] <= next_status[p];
+      end
+    end else begin
+      for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+        slice_status[p] <= '0;
+      end
+    end
+  end
+
+  task automatic cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic reset_all();
+    running = 0;
+    vif.rst_n <= 1'b0;
+    vif.record <= '0;
+    vif.sched_end <= '0;
+    vif.fault_ready <= 1'b0;
+    vif.log_pop <= 1'b0;
+    vif.irq_clear <= '0;
+    cycles(4);
+    env.clear();
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      if (env.slices[p].rerun == diag_slice::RERUN_WANTED) begin
+        env.slices[p].abandoned++;
+      end
+      env.slices[p].outbox.delete();
+      env.slices[p].rerun  = diag_slice::RERUN_NONE;
+      env.slices[p].status = '0;
+    end
+    vif.rst_n <= 1'b1;
+    cycles(FABRIC_STAGES + 2);
+    running = 1;
+  endtask
+
+  task automatic drain(string name);
+    int unsigned waited;
+    int unsigned left;
+    env.stop_traffic = 1;
+    env.knobs.pop_percent = 100;
+    env.knobs.fault_ready_percent = 100;
+    env.knobs.rerun_percent = 0;
+    env.knobs.drop_percent = 0;
+    waited = 0;
+    do begin
+      cycles(20);
+      waited += 20;
+      left = env.log_expected.size() + (env.report_expected != '0) + env.presented;
+      for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+        left += env.slices[p].outbox.size();
+        left += (env.slices[p].rerun != diag_slice::RERUN_NONE);
+      end
+    end while ((left != 0) && (waited < 50000));
+    cycles(20);
+    if (left != 0) begin
+      env.fail($sformatf("%s: %0d items left after the drain", name, left));
+    end
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      if (env.slices[p].grants + env.slices[p].abandoned != env.slices[p].requests) begin
+        env.fail($sformatf(
+                 "%s: partition %0d got %0d rerun grants and %0d abandoned for %0d requests",
+                 name,
+                 p,
+                 env.slices[p].grants,
+                 env.slices[p].abandoned,
+                 env.slices[p].requests
+                 ));
+      end
+    end
+    $display("[%0d] %s: drained after %0d cycles", env.cycle, name, waited);
+    env.summary();
+    env.stop_traffic = 0;
+    env.knobs.pop_percent = 40;
+    env.knobs.fault_ready_percent = 50;
+    env.knobs.rerun_percent = 1;
+  endtask
+
+  initial begin
+    int unsigned seed;
+    int unsigned failures;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    $display("diag unit test: %0d partitions, fabric stages %0d, seed %0d", NUM_PARTITIONS,
+             FABRIC_STAGES, seed);
+    env = new(vif);
+    irq_errors = 0;
+    vif.irq_enable = '1;
+    reset_all();
+
+    $display("[%0d] random traffic", env.cycle);
+    cycles(20000);
+    drain("random traffic");
+
+    $display("[%0d] records from every slice under backpressure", env.cycle);
+    env.knobs.record_percent = 25;
+    env.knobs.pop_percent = 4;
+    cycles(20000);
+    env.knobs.record_percent = 5;
+    drain("backpressure");
+
+    $display("[%0d] fault ready held low over repeated ends", env.cycle);
+    env.knobs.fault_ready_percent = 0;
+    env.knobs.end_percent = 3;
+    env.knobs.sched_end_percent = 10;
+    cycles(5000);
+    env.knobs.fault_ready_percent = 2;
+    cycles(5000);
+    env.knobs.end_percent = 1;
+    env.knobs.sched_end_percent = 2;
+    drain("fault ready low");
+
+    $display("[%0d] reruns that hit their time limit", env.cycle);
+    env.knobs.rerun_percent = 5;
+    env.knobs.overflow_percent = 50;
+    env.knobs.clear_percent = 30;
+    cycles(20000);
+    env.knobs.overflow_percent = 10;
+    env.knobs.clear_percent = 5;
+    drain("rerun limit");
+
+    $display("[%0d] reset in mid-traffic", env.cycle);
+    env.knobs.record_percent = 25;
+    env.knobs.pop_percent = 10;
+    cycles(3000);
+    reset_all();
+    env.knobs.record_percent = 5;
+    env.knobs.pop_percent = 40;
+    cycles(3000);
+    drain("after reset");
+
+    $display("[%0d] dropped count saturates", env.cycle);
+    env.knobs.drop_percent = 100;
+    cycles(70000 / NUM_PARTITIONS);
+    env.knobs.drop_percent = 0;
+    cycles(10);
+    if (vif.log.dropped != 16'hFFFF) begin
+      env.fail($sformatf("dropped count %0d did not saturate", vif.log.dropped));
+    end
+    drain("dropped count");
+
+    if (env.races == 0) begin
+      env.fail("no set-clear race on IRQ_STATUS was exercised");
+    end
+    if (env.overflow_ends == 0) begin
+      env.fail("no rerun reached its time limit");
+    end
+    if (irq_errors != 0) begin
+      env.fail($sformatf("irq output wrong in %0d cycles", irq_errors));
+    end
+    failures = env.errors;
+    if (failures == 0) begin
+      $display("PASS: diag unit test");
+    end else begin
+      $display("FAIL: diag unit test, %0d errors", failures);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,37 @@
+# Diag unit test, both builds
+
+DIAG_BUILD_DIR ?= build/sched/diag
+DIAG_SEED ?= 1
+DIAG_VERILATOR ?= verilator
+DIAG_BUILDS := small large
+
+DIAG_RTL = rtl/blh_pkg.sv \
+	rtl/common/blh_fifo.sv \
+	rtl/common/blh_rr_arb.sv \
+	rtl/diag/blh_diag.sv \
+	rtl/chk/blh_fifo_chk.sv \
+	rtl/chk/blh_diag_chk.sv
+
+DIAG_TB = dv/unit/diag/blh_diag_if.sv \
+	dv/unit/diag/blh_diag_tb_pkg.sv \
+	dv/unit/diag/blh_diag_tb.sv
+
+DIAG_FLAGS = --binary --timing --assert -Wall -Wno-lint -Wno-style \
+	--build-jobs 2 -j 2 --top-module blh_diag_tb \
+	+incdir+dv/unit/diag rtl/lint_waivers.vlt
+
+.PHONY: test-diag
+
+test-diag: $(addprefix test-diag-,$(DIAG_BUILDS))
+
+$(DIAG_BUILD_DIR)/%/Vblh_diag_tb: $(DIAG_RTL) $(DIAG_TB) dv/unit/diag/blh_diag_env.svh rtl/build/%/blh_build_pkg.sv
+	@echo "== build diag unit test ($*)"
+	@mkdir -p $(DIAG_BUILD_DIR)/$*
+	$(DIAG_VERILATOR) $(DIAG_FLAGS) --Mdir $(DIAG_BUILD_DIR)/$* \
+		rtl/build/$*/blh_build_pkg.sv $(DIAG_RTL) $(DIAG_TB)
+
+test-diag-%: $(DIAG_BUILD_DIR)/%/Vblh_diag_tb
+	@echo "== run diag unit test ($*)"
+	@$< +seed=$(DIAG_SEED) > $(DIAG_BUILD_DIR)/$*/run.log 2>&1; \
+		status=$$?; cat $(DIAG_BUILD_DIR)/$*/run.log; \
+		test $$status -eq 0 && grep -q '^PASS: diag unit test' $(DIAG_BUILD_DIR)/$*/run.log

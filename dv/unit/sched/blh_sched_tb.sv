@@ -1,0 +1,133 @@
+// Scheduler unit testbench
+
+module blh_sched_tb;
+  import blh_build_pkg::*;
+  import blh_pkg::*;
+  import blh_sched_tb_pkg::*;
+
+  localparam int unsigned UP_STAGES = FABRIC_STAGES + 1;
+
+  logic clk;
+  blh_sched_if vif (.clk(clk));
+
+  blh_slice_ctrl_t [NUM_PARTITIONS-1:0] sched_ctrl;
+  blh_slice_status_t [NUM_PARTITIONS-1:0] central_status;
+  blh_slice_ctrl_t [NUM_PARTITIONS-1:0] down_q[FABRIC_STAGES];
+  blh_slice_status_t [NUM_PARTITIONS-1:0] up_q[UP_STAGES];
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  blh_scheduler dut (
+      .clk                      (clk),
+      .rst_n                    (vif.rst_n),
+      .sm_test_req              (vif.sm_test_req),
+      .sm_abort                 (vif.sm_abort),
+      .access_sched_cfg         (vif.cfg),
+      .access_sched_cmd         (vif.cmd),
+      .sched_access_snap_req    (vif.snap_req),
+      .access_sched_snap_ready  (vif.snap_ready),
+      .access_sched_snap_rsp    (vif.snap_rsp),
+      .sched_fabric_ctrl        (sched_ctrl),
+      .fabric_sched_status      (central_status),
+      .sched_diag_end           (vif.diag_end),
+      .diag_sched_report_pending(vif.report_pending),
+      .sched_access_status      (vif.status)
+  );
+
+  // Model the fabric registers in both directions
+  always_ff @(posedge clk) begin
+    down_q[0] <= vif.rst_n ? sched_ctrl : '0;
+    for (int unsigned stage = 1; stage < FABRIC_STAGES; stage++) begin
+      down_q[stage] <= down_q[stage-1];
+    end
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      up_q[0][p] <= vif.slice_status[p];
+    end
+    for (int unsigned stage = 1; stage < UP_STAGES; stage++) begin
+      up_q[stage] <= up_q[stage-1];
+    end
+  end
+
+  assign central_status   = up_q[UP_STAGES-1];
+  assign vif.sched_ctrl   = sched_ctrl;
+  assign vif.sched_status = central_status;
+  assign vif.slice_ctrl   = down_q[FABRIC_STAGES-1];
+
+  initial begin
+    sched_test   test;
+    int unsigned seed;
+    int unsigned failures;
+    int unsigned scale;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    $display("scheduler unit test: %0d partitions, fabric stages %0d, seed %0d", NUM_PARTITIONS,
+             FABRIC_STAGES, seed);
+    test = new(vif);
+    vif.rst_n = 1'b0;
+    vif.cfg = '0;
+    test.run_agents();
+    test.reset(1'b1);
+    test.default_config();
+
+    // Keep the large build inside the CI time, since the model keeps more states
+    scale = (NUM_PARTITIONS > 4) ? 8 : 1;
+    test.random_traffic("random requests", 8000 / scale, 0, 0);
+    test.drain("random requests");
+
+    test.random_traffic("random with budget writes", 10000 / scale, 1, 2);
+    test.drain("random with budget writes");
+
+    test.knobs.crc_percent = 15;
+    test.knobs.config_percent = 15;
+    test.knobs.ready_percent = 20;
+    test.knobs.snap_delay_min = 20;
+    test.knobs.snap_delay_max = 90;
+    test.random_traffic("slow and failing snapshots", 8000 / scale, 1, 2);
+    test.drain("slow and failing snapshots");
+    test.knobs.crc_percent = 0;
+    test.knobs.config_percent = 0;
+    test.knobs.ready_percent = 60;
+    test.knobs.snap_delay_min = 2;
+    test.knobs.snap_delay_max = 20;
+
+    test.knobs.stop_delay_max = 30;
+    test.knobs.reset_timeout_percent = 5;
+    test.random_traffic("holds, resumes and faults", 10000 / scale, 5, 1);
+    test.drain("holds, resumes and faults");
+    test.knobs.stop_delay_max = 8;
+
+    test.random_traffic("reset in mid-traffic", 3000, 2, 2);
+    test.reset(1'b1);
+    test.default_config();
+    test.random_traffic("after reset", 5000, 2, 2);
+    test.drain("after reset");
+
+    test.default_config();
+    test.dr03();
+    test.default_config();
+    test.dr02();
+    test.default_config();
+    test.dr08();
+    test.default_config();
+    test.aborts();
+    test.abort_with_request();
+
+    failures = test.errors + test.scoreboard.errors + test.access.errors + test.diag.errors;
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      failures += test.slices[p].errors;
+    end
+    $display("directed checks: %0d", test.checks);
+    if (failures == 0) begin
+      $display("PASS: scheduler unit test");
+    end else begin
+      $display("FAIL: scheduler unit test, %0d errors", failures);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,335 @@
+// Scheduler testbench classes
+
+package blh_sched_tb_pkg;
+
+  import blh_build_pkg::*;
+  import blh_pkg::*;
+
+  localparam int unsigned P = NUM_PARTITIONS;
+
+  // Cycles the scheduler may take to act on an input
+  localparam int unsigned DECISION_LATENCY = 6;
+
+  // Draw from an inclusive range
+  function automatic int unsigned draw(input int unsigned low, input int unsigned high);
+    if (high <= low) begin
+      return low;
+    end
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(input int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  // Behaviour knobs shared by the stubs
+  class sched_knobs;
+    int unsigned run_min = 30;
+    int unsigned run_max = 200;
+    int unsigned exit_min = 2;
+    int unsigned exit_max = 12;
+    int unsigned stop_delay_max = 8;
+    int unsigned ready_percent = 60;
+    int unsigned snap_delay_min = 2;
+    int unsigned snap_delay_max = 20;
+    int unsigned crc_percent = 0;
+    int unsigned config_percent = 0;
+    int unsigned fail_percent = 20;
+    int unsigned reset_timeout_percent = 0;
+    int unsigned report_hold_min = 1;
+    int unsigned report_hold_max = 30;
+    bit [P-1:0] report_block = '0;
+    bit [P-1:0] always_fail = '0;
+  endclass
+
+  // Slice seen through the fabric
+  class sched_slice_stub;
+    typedef enum {
+      SLICE_IDLE,
+      SLICE_RUN,
+      SLICE_EXIT,
+      SLICE_FAULTED,
+      SLICE_RECOVER
+    } slice_state_e;
+
+    virtual blh_sched_if vif;
+    sched_knobs knobs;
+    int unsigned part;
+    slice_state_e state;
+    int unsigned remaining;
+    int unsigned exit_left;
+    int unsigned stop_delay;
+    bit hold_seen;
+    bit stopped;
+    bit recovering;
+    blh_result_e result;
+    int unsigned starts;
+    int unsigned dones;
+    int unsigned budget_aborts;
+    int unsigned user_aborts;
+    int unsigned errors;
+    longint unsigned stop_cycle;
+    longint unsigned cycle;
+
+    function new(virtual blh_sched_if vif, sched_knobs knobs, int unsigned part);
+      this.vif   = vif;
+      this.knobs = knobs;
+      this.part  = part;
+      clear();
+    endfunction
+
+    function void clear();
+      state = SLICE_IDLE;
+      remaining = 0;
+      exit_left = 0;
+      stop_delay = 0;
+      hold_seen = 0;
+      stopped = 0;
+      recovering = 0;
+      result = RESULT_PASS;
+    endfunction
+
+    // Start in recovery, as after a warm reset in mid-run
+    function void begin_recovery();
+      state = SLICE_RECOVER;
+      recovering = 1;
+      exit_left = draw(20, 80);
+    endfunction
+
+    function bit shifting();
+      return (state == SLICE_RUN) && !stopped;
+    endfunction
+
+    function blh_result_e run_result();
+      if (knobs.always_fail[part] || chance(knobs.fail_percent)) begin
+        if (chance(knobs.reset_timeout_percent)) begin
+          return RESULT_RESET_TIMEOUT;
+        end
+        return chance(80) ? RESULT_FAIL : RESULT_QUIESCE_TIMEOUT;
+      end
+      return RESULT_PASS;
+    endfunction
+
+    function void step();
+      blh_slice_ctrl_t   ctrl;
+      blh_slice_status_t status;
+      ctrl   = vif.slice_ctrl[part];
+      status = '0;
+      cycle++;
+
+      case (state)
+        SLICE_IDLE: begin
+          if (ctrl.start) begin
+            state = SLICE_RUN;
+            remaining = draw(knobs.run_min, knobs.run_max);
+            result = run_result();
+            hold_seen = 0;
+            stopped = 0;
+            starts++;
+          end
+        end
+        SLICE_RUN: begin
+          if (ctrl.start) begin
+            $display("ERROR: slice %0d: start while running", part);
+            errors++;
+          end
+          if (ctrl.abort_run) begin
+            result = ctrl.abort_budget ? RESULT_BUDGET : RESULT_ABORTED;
+            if (ctrl.abort_budget) begin
+              budget_aborts++;
+            end else begin
+              user_aborts++;
+            end
+            state = SLICE_EXIT;
+            stopped = 0;
+            exit_left = draw(knobs.exit_min, knobs.exit_max);
+          end else if (ctrl.hold) begin
+            if (!hold_seen) begin
+              hold_seen  = 1;
+              stop_delay = draw(0, knobs.stop_delay_max);
+            end
+            if (stop_delay != 0) begin
+              stop_delay--;
+              if (remaining > 1) begin
+                remaining--;
+              end
+            end else if (!stopped) begin
+              stopped = 1;
+              stop_cycle = cycle;
+            end
+          end else begin
+            hold_seen = 0;
+            stopped   = 0;
+            remaining--;
+            if (remaining == 0) begin
+              state = SLICE_EXIT;
+              exit_left = draw(knobs.exit_min, knobs.exit_max);
+            end
+          end
+        end
+        SLICE_EXIT, SLICE_RECOVER: begin
+          if (ctrl.start) begin
+            $display("ERROR: slice %0d: start while ending", part);
+            errors++;
+          end
+          if (exit_left != 0) begin
+            exit_left--;
+          end else begin
+            status.done.valid = 1'b1;
+            if (state == SLICE_RECOVER) begin
+              result = chance(knobs.reset_timeout_percent) ? RESULT_RESET_TIMEOUT :
+                  RESULT_RECOVERED;
+            end
+            status.done.result = result;
+            status.done.fail_bitmap = (result == RESULT_FAIL) ? 16'h0004 : '0;
+            dones++;
+            recovering = 0;
+            state = (result == RESULT_RESET_TIMEOUT) ? SLICE_FAULTED : SLICE_IDLE;
+          end
+        end
+        default: begin
+          if (ctrl.start) begin
+            $display("ERROR: slice %0d: start while faulted", part);
+            errors++;
+          end
+          if (ctrl.recover) begin
+            state = SLICE_RECOVER;
+            exit_left = draw(knobs.exit_min, knobs.exit_max);
+          end
+        end
+      endcase
+
+      status.busy = (state == SLICE_RUN) || (state == SLICE_EXIT) || (state == SLICE_RECOVER);
+      status.stopped = stopped;
+      status.faulted = (state == SLICE_FAULTED);
+      status.recovering = recovering;
+      status.guarded = recovering;
+      status.out_of_service = status.busy || status.faulted;
+      vif.slice_status[part] <= status;
+    endfunction
+
+  endclass
+
+  // Access side: configuration, commands and the snapshot engine
+  class sched_access_stub;
+    virtual blh_sched_if vif;
+    sched_knobs knobs;
+    bit busy;
+    int unsigned part;
+    int unsigned countdown;
+    blh_snap_status_e outcome;
+    blh_snap_status_e last_outcome[P];
+    int unsigned accepted[P];
+    int unsigned errors;
+
+    function new(virtual blh_sched_if vif, sched_knobs knobs);
+      this.vif = vif;
+      this.knobs = knobs;
+      busy = 0;
+      for (int unsigned p = 0; p < P; p++) begin
+        last_outcome[p] = SNAP_OK;
+        accepted[p] = 0;
+      end
+    endfunction
+
+    function void step();
+      blh_snap_rsp_t rsp;
+      rsp = '0;
+
+      // Take a request
+      if (vif.snap_req.valid && vif.snap_ready) begin
+        if (busy) begin
+          $display("ERROR: access: second snapshot before the first answered");
+          errors++;
+        end
+        busy = 1;
+        part = vif.snap_req.partition;
+        accepted[part]++;
+        countdown = draw(knobs.snap_delay_min, knobs.snap_delay_max);
+        if (chance(knobs.crc_percent)) begin
+          outcome = SNAP_CRC;
+        end else if (chance(knobs.config_percent)) begin
+          outcome = SNAP_CONFIG;
+        end else begin
+          outcome = SNAP_OK;
+        end
+      end else if (busy) begin
+        if (countdown != 0) begin
+          countdown--;
+        end else begin
+          rsp.valid = 1'b1;
+          rsp.partition = PART_W'(part);
+          rsp.status = outcome;
+          last_outcome[part] = outcome;
+          busy = 0;
+        end
+      end
+
+      vif.snap_rsp   <= rsp;
+      vif.snap_ready <= chance(knobs.ready_percent);
+    endfunction
+
+  endclass
+
+  // Diag side: fault report slots
+  class sched_diag_stub;
+    virtual blh_sched_if vif;
+    sched_knobs knobs;
+    bit [P-1:0] pending;
+    int unsigned release_left[P];
+    int unsigned reports[P];
+    int unsigned errors;
+
+    function new(virtual blh_sched_if vif, sched_knobs knobs);
+      this.vif = vif;
+      this.knobs = knobs;
+      pending = '0;
+      for (int unsigned p = 0; p < P; p++) begin
+        release_left[p] = 0;
+        reports[p] = 0;
+      end
+    endfunction
+
+    function void take_report(int unsigned p);
+      if (pending[p]) begin
+        $display("ERROR: diag: report of partition %0d arrived while its last one waits", p);
+        errors++;
+      end
+      pending[p] = 1;
+      reports[p]++;
+      release_left[p] = draw(knobs.report_hold_min, knobs.report_hold_max);
+    endfunction
+
+    function void step();
+      // Release waiting reports
+      for (int unsigned p = 0; p < P; p++) begin
+        if (pending[p] && !knobs.report_block[p]) begin
+          if (release_left[p] != 0) begin
+            release_left[p]--;
+          end else begin
+            pending[p] = 0;
+          end
+        end
+      end
+
+      // New reports from both kinds of run end
+      for (int unsigned p = 0; p < P; p++) begin
+        blh_slice_done_t done;
+        done = vif.sched_status[p].done;
+        if (done.valid && (done.result != RESULT_PASS)) begin
+          take_report(p);
+        end
+      end
+      if (vif.diag_end.valid && vif.diag_end.admitted && (vif.diag_end.result != RESULT_PASS)) begin
+        take_report(vif.diag_end.partition);
+      end
+
+      vif.report_pending <= pending;
+    endfunction
+
+  endclass
+
+  `include "blh_sched_scoreboard.svh"
+  `include "blh_sched_test.svh"
+
+endpackage

@@ -1,0 +1,492 @@
+// Scheduler tests
+
+class sched_test;
+  virtual blh_sched_if vif;
+  sched_knobs knobs;
+  sched_slice_stub slices[P];
+  sched_access_stub access;
+  sched_diag_stub diag;
+  sched_scoreboard scoreboard;
+  int unsigned errors;
+  int unsigned checks;
+  bit agents_on;
+
+  function new(virtual blh_sched_if vif);
+    this.vif = vif;
+    knobs = new();
+    for (int unsigned p = 0; p < P; p++) begin
+      slices[p] = new(vif, knobs, p);
+    end
+    access = new(vif, knobs);
+    diag = new(vif, knobs);
+    scoreboard = new(vif, knobs);
+    for (int unsigned p = 0; p < P; p++) begin
+      scoreboard.slices[p] = slices[p];
+    end
+    scoreboard.access = access;
+    errors = 0;
+    checks = 0;
+    agents_on = 0;
+  endfunction
+
+  function void fail(string text);
+    $display("ERROR: [%0d] %s", scoreboard.cycle, text);
+    errors++;
+  endfunction
+
+  function void expect_true(bit condition, string text);
+    checks++;
+    if (!condition) begin
+      fail(text);
+    end
+  endfunction
+
+  // Step every agent once per cycle
+  task run_agents();
+    fork
+      forever begin
+        @(posedge vif.clk);
+        if (vif.rst_n && agents_on) begin
+          scoreboard.step();
+          for (int unsigned p = 0; p < P; p++) begin
+            slices[p].step();
+          end
+          access.step();
+          diag.step();
+        end
+      end
+    join_none
+  endtask
+
+  task cycles(int unsigned count);
+    repeat (count) @(posedge vif.clk);
+  endtask
+
+  // Reset the scheduler and every stub
+  task reset(bit recover_some);
+    agents_on = 0;
+    vif.rst_n <= 1'b0;
+    vif.sm_test_req <= '0;
+    vif.sm_abort <= '0;
+    vif.cmd <= '0;
+    vif.snap_ready <= 1'b0;
+    vif.snap_rsp <= '0;
+    vif.report_pending <= '0;
+    for (int unsigned p = 0; p < P; p++) begin
+      vif.slice_status[p] <= '0;
+    end
+    cycles(4);
+    for (int unsigned p = 0; p < P; p++) begin
+      slices[p].clear();
+      if (recover_some && chance(25)) begin
+        slices[p].begin_recovery();
+      end
+    end
+    access.busy  = 0;
+    diag.pending = '0;
+    scoreboard.clear();
+    scoreboard.new_model();
+    vif.rst_n <= 1'b1;
+    agents_on = 1;
+    cycles(2);
+  endtask
+
+  // Drive the register-file side
+  task default_config();
+    blh_sched_cfg_t cfg;
+    cfg = '0;
+    cfg.budget = '1;
+    cfg.hold_limit = '1;
+    for (int unsigned p = 0; p < P; p++) begin
+      cfg.cost[p] = COST_W'(draw(1, 40));
+      cfg.prio[p] = PRIO_W'(draw(0, 3));
+    end
+    vif.cfg <= cfg;
+    @(posedge vif.clk);
+  endtask
+
+  task pulse(blh_sw_cmd_t command);
+    vif.cmd <= command;
+    @(posedge vif.clk);
+    vif.cmd <= '0;
+  endtask
+
+  task sw_start(logic [P-1:0] mask);
+    blh_sw_cmd_t command;
+    command = '0;
+    command.start = mask;
+    pulse(command);
+  endtask
+
+  task sw_abort(logic [P-1:0] mask);
+    blh_sw_cmd_t command;
+    command = '0;
+    command.abort_run = mask;
+    pulse(command);
+  endtask
+
+  task sw_recover(logic [P-1:0] mask);
+    blh_sw_cmd_t command;
+    command = '0;
+    command.recover = mask;
+    pulse(command);
+  endtask
+
+  task sm_pulse(logic [P-1:0] request_mask, logic [P-1:0] abort_mask);
+    vif.sm_test_req <= request_mask;
+    vif.sm_abort <= abort_mask;
+    @(posedge vif.clk);
+    vif.sm_test_req <= '0;
+    vif.sm_abort <= '0;
+  endtask
+
+  task set_budget(int unsigned value);
+    vif.cfg.budget <= BUDGET_W'(value);
+    @(posedge vif.clk);
+  endtask
+
+  function logic [P-1:0] faulted_mask();
+    logic [P-1:0] mask;
+    for (int unsigned p = 0; p < P; p++) begin
+      mask[p] = vif.sched_status[p].faulted;
+    end
+    return mask;
+  endfunction
+
+  function bit slices_idle();
+    for (int unsigned p = 0; p < P; p++) begin
+      if (slices[p].state != sched_slice_stub::SLICE_IDLE) begin
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // Stop every source and wait until nothing is left
+  task drain(string name);
+    int unsigned waited;
+    vif.sm_test_req <= '0;
+    vif.sm_abort <= '0;
+    vif.cfg.timer_period <= '0;
+    vif.cfg.update_mask <= '0;
+    vif.cfg.budget <= '1;
+    knobs.report_block = '0;
+    knobs.reset_timeout_percent = 0;
+    waited = 0;
+    while (waited < 20000) begin
+      cycles(50);
+      waited += 50;
+      if (faulted_mask() != '0) begin
+        sw_recover(faulted_mask());
+      end
+      if (slices_idle() && (vif.status.running == '0) && (vif.status.pending == '0) &&
+          (vif.report_pending == '0) && (vif.status.counted == '0)) begin
+        break;
+      end
+    end
+    cycles(20);
+    scoreboard.check_idle();
+    $display("[%0d] %s: drained after %0d cycles", scoreboard.cycle, name, waited);
+    scoreboard.summary();
+  endtask
+
+  // Random traffic from every source
+  task random_traffic(string name, int unsigned length, int unsigned budget_percent,
+                      int unsigned abort_percent);
+    $display("[%0d] %s: %0d cycles", scoreboard.cycle, name, length);
+    for (int unsigned step = 0; step < length; step++) begin
+      logic [P-1:0] sm_request;
+      logic [P-1:0] sm_abort;
+      blh_sw_cmd_t command;
+      sm_request = '0;
+      sm_abort = '0;
+      command = '0;
+      for (int unsigned p = 0; p < P; p++) begin
+        sm_request[p] = chance(1);
+        sm_abort[p] = (abort_percent != 0) && (($urandom % 1000) < abort_percent);
+        command.start[p] = chance(1);
+        command.abort_run[p] = (abort_percent != 0) && (($urandom % 1000) < abort_percent);
+        command.recover[p] = vif.sched_status[p].faulted && chance(5);
+      end
+      command.keyon = ($urandom % 1000) < 3;
+      vif.sm_test_req <= sm_request;
+      vif.sm_abort <= sm_abort;
+      vif.cmd <= command;
+      if (chance(budget_percent)) begin
+        vif.cfg.budget <= BUDGET_W'(draw(20, 160));
+      end
+      if (($urandom % 1000) < 5) begin
+        vif.cfg.update_mask <= P'($urandom) & P'($urandom);
+      end
+      if (($urandom % 1000) < 5) begin
+        int unsigned p;
+        p = draw(0, P - 1);
+        vif.cfg.cost[p] <= COST_W'(draw(1, 60));
+        vif.cfg.prio[p] <= PRIO_W'(draw(0, 3));
+      end
+      if (($urandom % 2000) == 0) begin
+        vif.cfg.timer_period <= draw(0, 1) ? 32'(draw(200, 2000)) : '0;
+      end
+      @(posedge vif.clk);
+    end
+    vif.sm_test_req <= '0;
+    vif.sm_abort <= '0;
+    vif.cmd <= '0;
+  endtask
+
+  // Budget 10, A and B of cost 5 running, C of cost 4 pending, budget to 6
+  task dr03();
+    longint unsigned stop_cycle;
+    longint unsigned c_admit;
+    $display("[%0d] DR-03: held run counts until its slice has stopped", scoreboard.cycle);
+    knobs.run_min = 3000;
+    knobs.run_max = 3000;
+    knobs.stop_delay_max = 40;
+    knobs.fail_percent = 0;
+    vif.cfg.budget  <= 16'd10;
+    vif.cfg.cost[0] <= 8'd5;
+    vif.cfg.prio[0] <= 2'd3;
+    vif.cfg.cost[1] <= 8'd5;
+    vif.cfg.prio[1] <= 2'd0;
+    vif.cfg.cost[2] <= 8'd4;
+    vif.cfg.prio[2] <= 2'd2;
+    cycles(4);
+    sw_start(P'(3));
+    cycles(60);
+    expect_true(slices[0].shifting() && slices[1].shifting(), "DR-03: A and B run");
+    sw_start(P'(4));
+    cycles(20);
+    expect_true(slices[2].state == sched_slice_stub::SLICE_IDLE, "DR-03: C waits for budget");
+    c_admit = scoreboard.admissions[2];
+    set_budget(6);
+    while (!slices[1].stopped && (scoreboard.admissions[2] == c_admit)) begin
+      cycles(1);
+    end
+    stop_cycle = slices[1].stop_cycle;
+    expect_true(slices[1].stopped, "DR-03: B held and stopped");
+    expect_true(scoreboard.admissions[2] == c_admit, "DR-03: C not admitted before B stopped");
+    cycles(200);
+    expect_true(slices[0].shifting(), "DR-03: A keeps running");
+    expect_true(scoreboard.admissions[2] == c_admit, "DR-03: C does not fit beside A");
+    expect_true(vif.status.enforced == 16'd6, "DR-03: enforced budget follows once B stopped");
+    expect_true(vif.status.counted == 16'd5, "DR-03: only A counted");
+    $display("  B stopped in slice cycle %0d", stop_cycle);
+    knobs.run_min = 30;
+    knobs.run_max = 200;
+    knobs.stop_delay_max = 8;
+    drain("DR-03");
+    expect_true(scoreboard.admissions[2] == c_admit + 1, "DR-03: C admitted once A is done");
+  endtask
+
+  // Budget lowered below a running cost, then a hold past the hold limit
+  task dr02();
+    int unsigned budget_ends;
+    $display("[%0d] DR-02: held run ends with a budget error", scoreboard.cycle);
+    knobs.run_min = 4000;
+    knobs.run_max = 4000;
+    knobs.fail_percent = 0;
+    vif.cfg.budget  <= 16'd8;
+    vif.cfg.cost[0] <= 8'd6;
+    vif.cfg.cost[1] <= 8'd3;
+    cycles(4);
+    sw_start(P'(1));
+    cycles(60);
+    budget_ends = slices[0].budget_aborts;
+    set_budget(4);
+    cycles(200);
+    expect_true(slices[0].budget_aborts == budget_ends + 1,
+                "DR-02: cost above budget ends the run");
+    expect_true(slices[0].state == sched_slice_stub::SLICE_IDLE, "DR-02: run ended");
+    sw_start(P'(2));
+    cycles(80);
+    expect_true(slices[1].state == sched_slice_stub::SLICE_RUN, "DR-02: later request admitted");
+    sw_abort(P'(2));
+    cycles(60);
+
+    // Hold limit
+    vif.cfg.budget <= 16'd10;
+    vif.cfg.cost[0] <= 8'd5;
+    vif.cfg.prio[0] <= 2'd0;
+    vif.cfg.cost[1] <= 8'd5;
+    vif.cfg.prio[1] <= 2'd3;
+    vif.cfg.hold_limit <= 32'd300;
+    cycles(4);
+    sw_start(P'(3));
+    cycles(60);
+    budget_ends = slices[0].budget_aborts;
+    set_budget(8);
+    cycles(250);
+    expect_true(slices[0].stopped, "DR-02: lower run held");
+    expect_true(slices[0].budget_aborts == budget_ends, "DR-02: no end before the hold limit");
+    cycles(150);
+    expect_true(slices[0].budget_aborts == budget_ends + 1, "DR-02: hold limit ends the run");
+    expect_true(slices[1].shifting(), "DR-02: higher run untouched");
+    vif.cfg.hold_limit <= '1;
+    knobs.run_min = 30;
+    knobs.run_max = 200;
+    drain("DR-02");
+  endtask
+
+  // Fault ready held low over repeated failing runs of one partition
+  task dr08();
+    int unsigned reports;
+    int unsigned admissions;
+    $display("[%0d] DR-08: one waiting report per partition", scoreboard.cycle);
+    knobs.always_fail[0] = 1;
+    knobs.report_block[0] = 1;
+    knobs.crc_percent = 30;
+    reports = diag.reports[0];
+    admissions = scoreboard.admissions[0];
+    vif.sm_test_req[0] <= 1'b1;
+    cycles(2000);
+    expect_true(diag.reports[0] == reports + 1, "DR-08: exactly one report while blocked");
+    expect_true(scoreboard.admissions[0] == admissions + 1, "DR-08: no admission while blocked");
+    for (int unsigned round = 0; round < 6; round++) begin
+      knobs.report_block[0] = 0;
+      while (diag.pending[0]) begin
+        cycles(1);
+      end
+      knobs.report_block[0] = 1;
+      cycles(1000);
+    end
+    expect_true(diag.reports[0] == reports + 7, "DR-08: one report per released slot");
+    expect_true(scoreboard.admissions[0] == admissions + 7, "DR-08: one admission per report");
+    vif.sm_test_req[0] <= 1'b0;
+    knobs.always_fail[0] = 0;
+    knobs.crc_percent = 0;
+    drain("DR-08");
+    expect_true(diag.errors == 0, "DR-08: no report overwritten");
+  endtask
+
+  // Aborts in every scheduler state
+  task aborts();
+    int unsigned cancels;
+    int unsigned ends;
+    int unsigned admissions;
+    $display("[%0d] aborts in every scheduler state", scoreboard.cycle);
+    knobs.fail_percent = 0;
+    vif.cfg.budget <= '1;
+
+    // Pending and passed over
+    vif.cfg.update_mask[1] <= 1'b1;
+    cycles(2);
+    cancels = scoreboard.cancels[1];
+    admissions = scoreboard.admissions[1];
+    sw_start(P'(2));
+    cycles(10);
+    sw_abort(P'(2));
+    cycles(40);
+    expect_true(scoreboard.cancels[1] == cancels + 1, "abort: pending request cancelled");
+    vif.cfg.update_mask[1] <= 1'b0;
+    cycles(40);
+    expect_true(scoreboard.admissions[1] == admissions, "abort: cancelled request never admitted");
+
+    // Pending behind the budget, from the safety manager
+    vif.cfg.budget  <= 16'd10;
+    vif.cfg.cost[2] <= 8'd20;
+    cycles(4);
+    vif.cfg.budget <= 16'd30;
+    cycles(4);
+    knobs.run_min = 2000;
+    knobs.run_max = 2000;
+    vif.cfg.cost[3%P] <= 8'd20;
+    cycles(4);
+    sw_start(P'(1) << (3 % P));
+    cycles(40);
+    cancels = scoreboard.cancels[2];
+    sm_pulse(P'(4), '0);
+    cycles(20);
+    sm_pulse('0, P'(4));
+    cycles(40);
+    expect_true(scoreboard.cancels[2] == cancels + 1, "abort: blocked request cancelled");
+    sw_abort(P'(1) << (3 % P));
+    knobs.run_min = 30;
+    knobs.run_max = 200;
+    vif.cfg.budget <= '1;
+    cycles(60);
+
+    // Snapshot request not yet accepted, and snapshot running
+    for (int unsigned phase = 0; phase < 2; phase++) begin
+      knobs.ready_percent = (phase == 0) ? 0 : 100;
+      knobs.snap_delay_min = 60;
+      knobs.snap_delay_max = 60;
+      ends = scoreboard.snapshot_ends[0];
+      admissions = scoreboard.admissions[0];
+      sw_start(P'(1));
+      cycles(20);
+      expect_true(scoreboard.admissions[0] == admissions + 1, "abort: admitted");
+      sw_abort(P'(1));
+      cycles(10);
+      knobs.ready_percent = 60;
+      cycles(100);
+      expect_true(scoreboard.snapshot_ends[0] == ends + 1, "abort: snapshot ends ABORTED");
+      expect_true(slices[0].state == sched_slice_stub::SLICE_IDLE, "abort: slice never started");
+    end
+    knobs.snap_delay_min = 2;
+    knobs.snap_delay_max = 20;
+
+    // Running, and running while held
+    knobs.run_min = 2000;
+    knobs.run_max = 2000;
+    ends = slices[0].user_aborts;
+    sw_start(P'(1));
+    cycles(100);
+    sw_abort(P'(1));
+    cycles(60);
+    expect_true(slices[0].user_aborts == ends + 1, "abort: running slice aborted");
+    vif.cfg.cost[0] <= 8'd10;
+    vif.cfg.cost[1] <= 8'd10;
+    vif.cfg.prio[0] <= 2'd0;
+    vif.cfg.prio[1] <= 2'd3;
+    vif.cfg.budget  <= 16'd20;
+    cycles(4);
+    sw_start(P'(3));
+    cycles(100);
+    set_budget(15);
+    cycles(80);
+    expect_true(vif.status.held[0], "abort: lower run held");
+    sw_abort(P'(1));
+    cycles(60);
+    expect_true(slices[0].user_aborts == ends + 2, "abort: held slice aborted");
+    expect_true(!vif.status.held[0] && !vif.status.running[0], "abort: held run gone");
+
+    // Nothing pending or running: no effect
+    ends = scoreboard.cancels[0];
+    sw_abort(P'(1));
+    cycles(40);
+    expect_true(scoreboard.cancels[0] == ends, "abort: idle abort has no effect");
+    knobs.run_min = 30;
+    knobs.run_max = 200;
+    drain("aborts");
+  endtask
+
+  // Abort and request of one partition in the same cycle
+  task abort_with_request();
+    blh_sw_cmd_t command;
+    int unsigned admissions;
+    int unsigned cancels;
+    $display("[%0d] abort and request in one cycle", scoreboard.cycle);
+    for (int unsigned p = 0; p < P; p++) begin
+      admissions = scoreboard.admissions[p];
+      cancels = scoreboard.cancels[p];
+      command = '0;
+      command.start[p] = 1'b1;
+      command.abort_run[p] = 1'b1;
+      pulse(command);
+      cycles(30);
+      expect_true(scoreboard.admissions[p] == admissions, "abort wins: no admission");
+      expect_true(scoreboard.cancels[p] == cancels, "abort wins: nothing to cancel");
+      expect_true(!vif.status.pending[p], "abort wins: nothing pending");
+      admissions = scoreboard.admissions[p];
+      vif.sm_test_req[p] <= 1'b1;
+      vif.sm_abort[p] <= 1'b1;
+      cycles(1);
+      vif.sm_test_req[p] <= 1'b0;
+      vif.sm_abort[p] <= 1'b0;
+      cycles(30);
+      expect_true(scoreboard.admissions[p] == admissions, "abort wins over sm request");
+    end
+    drain("abort with request");
+  endtask
+
+endclass

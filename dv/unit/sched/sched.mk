@@ -1,0 +1,42 @@
+# Scheduler unit test, both builds
+
+SCHED_BUILD_DIR ?= build/sched
+SCHED_SEED ?= 1
+SCHED_VERILATOR ?= verilator
+SCHED_BUILDS := small large
+
+SCHED_RTL = rtl/blh_pkg.sv \
+	rtl/common/blh_rr_arb.sv \
+	rtl/sched/blh_sched_select.sv \
+	rtl/sched/blh_scheduler.sv \
+	rtl/chk/blh_scheduler_chk.sv
+
+SCHED_TB = dv/unit/sched/blh_sched_model_pkg.sv \
+	dv/unit/sched/blh_sched_if.sv \
+	dv/unit/sched/blh_sched_tb_pkg.sv \
+	dv/unit/sched/blh_sched_tb.sv
+
+SCHED_TB_DEPS = $(SCHED_TB) \
+	dv/unit/sched/blh_sched_scoreboard.svh \
+	dv/unit/sched/blh_sched_test.svh \
+	dv/model/blh_sched_model.svh
+
+SCHED_FLAGS = --binary --timing --assert -Wall -Wno-lint -Wno-style \
+	--build-jobs 2 -j 2 --top-module blh_sched_tb \
+	+incdir+dv/unit/sched +incdir+dv/model rtl/lint_waivers.vlt
+
+.PHONY: test-sched
+
+test-sched: $(addprefix test-sched-,$(SCHED_BUILDS))
+
+$(SCHED_BUILD_DIR)/%/Vblh_sched_tb: $(SCHED_RTL) $(SCHED_TB_DEPS) rtl/build/%/blh_build_pkg.sv
+	@echo "== build scheduler unit test ($*)"
+	@mkdir -p $(SCHED_BUILD_DIR)/$*
+	$(SCHED_VERILATOR) $(SCHED_FLAGS) --Mdir $(SCHED_BUILD_DIR)/$* \
+		rtl/build/$*/blh_build_pkg.sv $(SCHED_RTL) $(SCHED_TB)
+
+test-sched-%: $(SCHED_BUILD_DIR)/%/Vblh_sched_tb
+	@echo "== run scheduler unit test ($*)"
+	@$< +seed=$(SCHED_SEED) > $(SCHED_BUILD_DIR)/$*/run.log 2>&1; \
+		status=$$?; cat $(SCHED_BUILD_DIR)/$*/run.log; \
+		test $$status -eq 0 && grep -q '^PASS: scheduler unit test' $(SCHED_BUILD_DIR)/$*/run.log

@@ -1,0 +1,102 @@
+// Diag checker
+
+module blh_diag_chk
+  import blh_build_pkg::*;
+  import blh_pkg::*;
+(
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input blh_record_msg_t                           record,
+    input logic                                      record_ready,
+    input logic            [$clog2(LOG_DEPTH+1)-1:0] log_count,
+    input logic            [     NUM_PARTITIONS-1:0] rerun_grant,
+    input logic                                      rerun_idle,
+    input logic            [     NUM_PARTITIONS-1:0] report_new,
+    input logic            [     NUM_PARTITIONS-1:0] report_valid_q,
+    input logic            [     NUM_PARTITIONS-1:0] sched_end,
+    input logic            [     NUM_PARTITIONS-1:0] slice_end,
+    input logic            [     NUM_PARTITIONS-1:0] defer_q,
+    input logic                                      fault_valid,
+    input logic                                      fault_ready,
+    input logic            [             PART_W-1:0] fault_partition,
+    input logic            [                    3:0] fault_code,
+    input logic            [                    3:0] fault_interval
+);
+
+  logic reset_active;
+
+  // Sample the reset through a net of its own, so lint does not take the
+  // checker for a synchronous user of the block's asynchronous reset.
+  assign reset_active = !rst_n;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (reset_active);
+
+  // Fault report held with its fields until taken
+  fault_report_held :
+  assert property (fault_valid && !fault_ready |=> fault_valid && $stable(
+      fault_partition
+  ) && $stable(
+      fault_code
+  ) && $stable(
+      fault_interval
+  ));
+
+  // One report slot per partition, never overwritten
+  report_slot_free :
+  assert property ((report_new & report_valid_q) == '0);
+
+  // At most one rerun granted, and only when none is in progress
+  rerun_grant_single :
+  assert property ($onehot0(rerun_grant));
+
+  rerun_grant_when_idle :
+  assert property (rerun_grant != '0 |-> $past(rerun_idle));
+
+  rerun_busy_after_grant :
+  assert property (rerun_grant != '0 |-> !rerun_idle);
+
+  // Fail log never overflows, and records wait for room
+  log_within_depth :
+  assert property (int'(log_count) <= int'(LOG_DEPTH));
+
+  record_held_until_ready :
+  assert property (record.valid && !record_ready |=> record.valid && $stable(record.record));
+
+  // A deferred scheduler end is never overtaken
+  defer_single :
+  assert property ((sched_end & defer_q & slice_end) == '0);
+
+  // Corners worth seeing
+  log_full_seen :
+  cover property (record.valid && !record_ready);
+
+  report_stalled_seen :
+  cover property (fault_valid && !fault_ready);
+
+  end_collision_seen :
+  cover property ((sched_end & slice_end) != '0);
+
+endmodule
+
+bind blh_diag blh_diag_chk diag_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .record         (fabric_diag_record),
+    .record_ready   (diag_fabric_record_ready),
+    .log_count      (log_count),
+    .rerun_grant    (diag_fabric_rerun_grant),
+    .rerun_idle     (rerun_state_q == RERUN_IDLE),
+    .report_new     (report_new),
+    .report_valid_q (report_valid_q),
+    .sched_end      (sched_end),
+    .slice_end      (slice_end),
+    .defer_q        (defer_q),
+    .fault_valid    (sm_fault_valid),
+    .fault_ready    (sm_fault_ready),
+    .fault_partition(sm_fault_partition),
+    .fault_code     (sm_fault_code),
+    .fault_interval (sm_fault_interval)
+);

@@ -1,0 +1,118 @@
+// Scheduler checker
+
+module blh_scheduler_chk
+  import blh_build_pkg::*;
+  import blh_pkg::*;
+(
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic          [      BUDGET_W-1:0]             budget,
+    input logic          [      BUDGET_W-1:0]             counted_sum_q,
+    input logic          [      BUDGET_W-1:0]             unheld_sum_q,
+    input logic          [      BUDGET_W-1:0]             enforced_q,
+    input logic          [NUM_PARTITIONS-1:0]             counted_q,
+    input logic          [NUM_PARTITIONS-1:0]             held_q,
+    input logic          [NUM_PARTITIONS-1:0]             admitted_q,
+    input logic          [NUM_PARTITIONS-1:0][COST_W-1:0] cost_q,
+    input logic          [NUM_PARTITIONS-1:0]             admit_go,
+    input logic          [NUM_PARTITIONS-1:0]             resume_go,
+    input logic          [NUM_PARTITIONS-1:0]             start_q,
+    input blh_snap_req_t                                  snap_req,
+    input logic                                           snap_ready,
+    input logic                                           diag_end_valid,
+    input blh_result_e                                    diag_end_result
+);
+
+  localparam int unsigned P = NUM_PARTITIONS;
+
+  logic reset_active;
+  int unsigned counted_recount;
+  int unsigned unheld_recount;
+  logic decrease_pending;
+
+  // Sample the reset through a net of its own, so lint does not take the
+  // checker for a synchronous user of the block's asynchronous reset.
+  assign reset_active = !rst_n;
+  assign decrease_pending = (counted_sum_q > budget);
+
+  // Recount the counted costs independently of the running sums
+  always_comb begin
+    counted_recount = 0;
+    unheld_recount  = 0;
+    for (int unsigned p = 0; p < P; p++) begin
+      if (counted_q[p]) begin
+        counted_recount += int'(cost_q[p]);
+        if (!held_q[p]) begin
+          unheld_recount += int'(cost_q[p]);
+        end
+      end
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (reset_active);
+
+  // Budget invariant
+  counted_within_enforced :
+  assert property (counted_sum_q <= enforced_q);
+
+  counted_sum_matches_recount :
+  assert property (int'(counted_sum_q) == counted_recount);
+
+  unheld_sum_matches_recount :
+  assert property (int'(unheld_sum_q) == unheld_recount);
+
+  // Nothing admitted or resumed while a decrease is pending
+  no_admission_in_decrease :
+  assert property (admit_go != '0 |-> !decrease_pending && (budget >= enforced_q));
+
+  no_resume_in_decrease :
+  assert property (resume_go != '0 |-> !decrease_pending && (budget >= enforced_q));
+
+  // One admission or resume at a time, only to idle partitions
+  single_commit :
+  assert property ($onehot0(admit_go | resume_go));
+
+  admit_only_idle :
+  assert property ((admit_go & (admitted_q | counted_q)) == '0);
+
+  start_only_admitted :
+  assert property ((start_q & ~admitted_q) == '0);
+
+  // Snapshot request held until accepted
+  snap_request_held :
+  assert property (snap_req.valid && !snap_ready |=> snap_req.valid && $stable(snap_req.partition));
+
+  // Corners worth seeing
+  decrease_seen :
+  cover property (decrease_pending);
+
+  held_run_seen :
+  cover property (held_q != '0);
+
+  budget_end_seen :
+  cover property (diag_end_valid && (diag_end_result == RESULT_BUDGET));
+
+endmodule
+
+bind blh_scheduler blh_scheduler_chk scheduler_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .budget         (access_sched_cfg.budget),
+    .counted_sum_q  (counted_sum_q),
+    .unheld_sum_q   (unheld_sum_q),
+    .enforced_q     (enforced_q),
+    .counted_q      (counted_q),
+    .held_q         (held_q),
+    .admitted_q     (admitted_q),
+    .cost_q         (cost_q),
+    .admit_go       (admit_go),
+    .resume_go      (resume_go),
+    .start_q        (start_q),
+    .snap_req       (sched_access_snap_req),
+    .snap_ready     (access_sched_snap_ready),
+    .diag_end_valid (sched_diag_end.valid),
+    .diag_end_result(sched_diag_end.result)
+);
