@@ -41,7 +41,8 @@ KNOWN_FAILING ?=
 SEED ?= 1
 
 NUM_CORES ?= $(shell nproc)
-MUTANT_UNITS ?= fabric
+# Mutant rows run against the tests of units whose own tests pass
+MUTANT_TESTS ?= test-access-small,test-diag-small,test-fabric-small,test-part-seq-small
 
 
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
@@ -86,7 +87,7 @@ $(ELAB): elab-%:
 
 # Run the mutant table for the units whose own tests pass
 mutants:
-	python3 scripts/mutants.py run --units "$(MUTANT_UNITS)"
+	python3 scripts/mutants.py run --tests "$(MUTANT_TESTS)"
 
 # Synthesize each build with the OpenROAD flow, stopping after synthesis
 synth: $(SYNTH)

@@ -19,6 +19,9 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
+# Keep the unit hierarchy, which times better than a flat netlist here
+export SYNTH_HIERARCHICAL = 1
+
 # Slow corner for synthesis, both corners for timing
 export CORNER = WC
 export CORNERS = WC BC
