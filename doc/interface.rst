@@ -563,6 +563,11 @@ rises                                          window completes), ``scan_en``
 After ``reset_done`` has risen                 The release completes normally
 ============================================== =================================
 
+Between the quiesce acknowledge and the scan-entry stop of the clocks, which
+waits for the next reference cycle, the domain clocks still run as in
+mission mode on mission state. The rule on new pulses applies from that stop
+on.
+
 The 64-cycle bound counts ``clk`` cycles from the first cycle the abort input
 is high (or from the ``CMD_ABORT`` write's completion) to the cycle in which
 the port shows the stated values.

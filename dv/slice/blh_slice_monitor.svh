@@ -45,6 +45,8 @@ class blh_slice_monitor;
   longint abort_reached;
   int unsigned pulses_after_abort;
   bit abort_check_pulses;
+  // Clocks stopped for scan entry since the last quiesce request
+  bit entry_drop_seen;
 
   // Freeze check
   longint freeze_start;
@@ -147,7 +149,11 @@ class blh_slice_monitor;
     end
 
     // Record the edges of the handshake and control signals
-    if (ctrl.quiesce_req && !last_ctrl.quiesce_req) quiesce_rise = now;
+    if (ctrl.quiesce_req && !last_ctrl.quiesce_req) begin
+      quiesce_rise = now;
+      entry_drop_seen = 0;
+    end
+    if (ctrl.clamp && ctrl.cg_en == '0) entry_drop_seen = 1;
     if (!ctrl.quiesce_req && last_ctrl.quiesce_req) quiesce_fall = now;
     if (vif.quiesce_ack && !last_ack) ack_rise = now;
     if (!vif.quiesce_ack && last_ack) ack_fall = now;
@@ -186,8 +192,9 @@ class blh_slice_monitor;
       for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
         longint window_start;
         window_start = now - (longint'(1) << vif.ratio[d]) + 1;
+        // Mission clocks that run until the aligned scan-entry drop are not scan pulses
         if (abort_check_pulses && vif.edge_strobe[d] && ctrl.clamp && !ctrl.reset_req &&
-            abort_reached < 0 &&
+            entry_drop_seen && abort_reached < 0 &&
             window_start >= abort_from + ABORT_REACTION) begin
           pulses_after_abort++;
           if (pulses_after_abort <= 2) begin

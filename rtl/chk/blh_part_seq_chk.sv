@@ -10,12 +10,14 @@ module blh_part_seq_chk
     input logic             clk,
     input logic             rst_n,
     input logic             guard_freeze,
+    input logic             phase_ref,
     input blh_guard_state_t guard_seq_state,
     input logic             part_quiesce_ack,
     input logic             part_reset_done,
     input logic             abort_run,
     input logic             abort_window,
-    input logic             exit_blocked
+    input logic             exit_blocked,
+    input logic             cg_from_sequencer
 );
 
   localparam int unsigned COUNT_W = 8;
@@ -25,6 +27,11 @@ module blh_part_seq_chk
   blh_result_e unused_fault_code;
   logic reset_active;
   logic abort_target;
+  logic [NUM_DOMAINS-1:0] cg_last_q;
+  logic cg_checked_q;
+  logic out_of_service_last_q;
+  logic reference_last_q;
+  logic cg_moved;
   logic abort_counting_q;
   logic [COUNT_W-1:0] abort_count_q;
 
@@ -82,6 +89,29 @@ module blh_part_seq_chk
       port.reset_req
   ));
 
+  // Keep the previous cycle for the clock change check
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cg_last_q <= '0;
+      cg_checked_q <= 1'b0;
+      out_of_service_last_q <= 1'b0;
+      reference_last_q <= 1'b0;
+    end else begin
+      cg_last_q <= port.cg_en;
+      cg_checked_q <= !guard_freeze && cg_from_sequencer;
+      out_of_service_last_q <= flags.out_of_service;
+      reference_last_q <= phase_ref;
+    end
+  end
+
+  // Sequencer clock changes land after a reference cycle. The freeze force
+  // and the engine's own pulses are left out.
+  assign cg_moved = cg_checked_q && (port.cg_en != cg_last_q) &&
+      (flags.out_of_service || out_of_service_last_q);
+
+  cg_change_after_reference :
+  assert property (cg_moved |-> reference_last_q);
+
   // Count from an abort to clamp and reset at the port
   assign abort_target = port.clamp && port.reset_req && !port.scan_en && port.tp_en == '0;
 
@@ -111,12 +141,16 @@ module blh_part_seq_chk
   frozen_out_of_service :
   cover property (guard_freeze && flags.out_of_service);
 
+  clocks_restored_with_reset :
+  cover property (cg_moved && port.cg_en == '1 && port.reset_req);
+
 endmodule
 
 bind blh_part_seq blh_part_seq_chk part_seq_chk (
     .clk(clk),
     .rst_n(rst_n),
     .guard_freeze(guard_freeze),
+    .phase_ref(phase_ref),
     .guard_seq_state(guard_seq_state),
     .part_quiesce_ack(part_quiesce_ack),
     .part_reset_done(part_reset_done),
@@ -124,5 +158,6 @@ bind blh_part_seq blh_part_seq_chk part_seq_chk (
     .abort_window    ((state_q == SEQ_CLAMP) || (state_q == SEQ_SCAN_ENTRY) ||
                       (state_q == SEQ_TEST) || (state_q == SEQ_EXIT) ||
                       (state_q == SEQ_RESET_RAISE) || (state_q == SEQ_RESET_HIGH)),
-    .exit_blocked((state_q == SEQ_EXIT) && reset_done_sync)
+    .exit_blocked((state_q == SEQ_EXIT) && reset_done_sync),
+    .cg_from_sequencer(state_q != SEQ_TEST)
 );

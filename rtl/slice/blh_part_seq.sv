@@ -7,6 +7,7 @@ module blh_part_seq
     input  logic             clk,
     input  logic             rst_n,
     input  logic             guard_freeze,
+    input  logic             phase_ref,
     input  blh_glb_cfg_t     glb_cfg,
     input  blh_slice_ctrl_t  ctrl,
     input  logic             part_reset_done,
@@ -42,11 +43,17 @@ module blh_part_seq
   } seq_state_e;
 
   localparam logic [TIMEOUT_W-1:0] WAIT_COUNT_MAX = '1;
+  localparam int unsigned PHASE_W = 2;
+  localparam logic [PHASE_W-1:0] PHASE_LAST = '1;
 
   seq_state_e state_q;
   seq_state_e state_d;
   logic state_en;
   logic state_change;
+  logic wait_restart;
+
+  logic [PHASE_W-1:0] phase_q;
+  logic reference_next;
 
   logic quiesce_ack_sync;
   logic reset_done_sync;
@@ -113,6 +120,23 @@ module blh_part_seq
   assign state_en = !guard_freeze;
   assign state_change = state_en && (state_d != state_q);
 
+  // Track the reference phase. The counter runs on between marks, so a
+  // missing phase_ref misplaces a clock change but never stalls a wait.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= '0;
+    end else if (phase_ref) begin
+      phase_q <= PHASE_W'(1);
+    end else begin
+      phase_q <= phase_q + 1'b1;
+    end
+  end
+
+  // Enter a state that changes cg_en only when the next cycle is a
+  // reference cycle. The guard register then moves cg_en right after a
+  // rising edge common to every domain.
+  assign reference_next = (phase_q == PHASE_LAST);
+
   // Pick the timeout of the current wait
   assign quiesce_wait = (state_q == SEQ_QUIESCE_LOW) || (state_q == SEQ_QUIESCE) ||
       (state_q == SEQ_RELEASE);
@@ -178,8 +202,11 @@ module blh_part_seq
         end
       end
 
+      // Drop the clocks on the reference phase
       SEQ_CLAMP: begin
-        state_d = run_abort ? SEQ_EXIT : SEQ_SCAN_ENTRY;
+        if (reference_next) begin
+          state_d = run_abort ? SEQ_EXIT : SEQ_SCAN_ENTRY;
+        end
       end
 
       SEQ_SCAN_ENTRY: begin
@@ -207,8 +234,14 @@ module blh_part_seq
         end
       end
 
+      // Start the reset wait here, one cycle before reset_req shows at the
+      // port, and keep counting through the wait for the clock restore.
       SEQ_RESET_RAISE: begin
-        state_d = SEQ_RESET_HIGH;
+        if (!reset_done_sync && wait_expired) begin
+          state_d = SEQ_FAULTED;
+        end else if (reference_next) begin
+          state_d = SEQ_RESET_HIGH;
+        end
       end
 
       SEQ_RESET_HIGH: begin
@@ -246,14 +279,16 @@ module blh_part_seq
         recovering_d = 1'b0;
       end
 
-      // Resume from the values the guard holds
+      // Resume from the values the guard holds, on the reference phase
       SEQ_RECOVERY: begin
-        if (guard_seq_state.ctrl.reset_req) begin
-          state_d = SEQ_RESET_HIGH;
-        end else if (guard_seq_state.ctrl.clamp) begin
-          state_d = SEQ_EXIT;
-        end else begin
-          state_d = SEQ_RELEASE_CLAMP;
+        if (reference_next) begin
+          if (guard_seq_state.ctrl.reset_req) begin
+            state_d = SEQ_RESET_HIGH;
+          end else if (guard_seq_state.ctrl.clamp) begin
+            state_d = SEQ_EXIT;
+          end else begin
+            state_d = SEQ_RELEASE_CLAMP;
+          end
         end
       end
 
@@ -288,10 +323,12 @@ module blh_part_seq
   end
 
   // Count cycles of the current wait, saturating
+  assign wait_restart = state_change && (state_q != SEQ_RESET_RAISE);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_count_q <= '0;
-    end else if (state_change) begin
+    end else if (wait_restart) begin
       wait_count_q <= '0;
     end else if (state_en && (wait_count_q != WAIT_COUNT_MAX)) begin
       wait_count_q <= wait_count_q + 1'b1;

@@ -17,6 +17,8 @@ module blh_part_seq_tb;
   logic warm_rst_n;
   logic guard_freeze;
   logic core_rst_n;
+  logic phase_ref;
+  logic [1:0] phase_count;
   blh_glb_cfg_t glb_cfg;
   blh_slice_ctrl_t ctrl;
   logic part_quiesce_ack;
@@ -42,6 +44,17 @@ module blh_part_seq_tb;
     forever #5 clk = ~clk;
   end
 
+  // Mark one cycle in four as the reference cycle, as a 1:4 domain sees it
+  initial begin
+    phase_count = '0;
+    phase_ref   = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    phase_count <= phase_count + 2'd1;
+    phase_ref   <= phase_count == 2'd3;
+  end
+
   blh_reset_ctrl u_reset_ctrl (
       .clk         (clk),
       .por_n       (por_n),
@@ -54,6 +67,7 @@ module blh_part_seq_tb;
       .clk             (clk),
       .rst_n           (core_rst_n),
       .guard_freeze    (guard_freeze),
+      .phase_ref       (phase_ref),
       .glb_cfg         (glb_cfg),
       .ctrl            (ctrl),
       .part_reset_done (part_reset_done),
@@ -89,6 +103,7 @@ module blh_part_seq_tb;
   blh_part_seq_tb_engine u_engine (
       .clk           (clk),
       .rst_n         (core_rst_n),
+      .phase_ref     (phase_ref),
       .seq_scan_start(seq_scan_start),
       .seq_scan_abort(seq_scan_abort),
       .scan_seq_idle (scan_seq_idle),
@@ -121,8 +136,13 @@ module blh_part_seq_tb;
   logic prev_ack;
   logic prev_done;
   logic prev_freeze;
+  logic prev_phase_ref;
+  logic prev_out_of_service;
   blh_part_ctrl_t freeze_ctrl;
   bit ack_seen_in_request;
+  int reference_age = 0;
+  int cg_changes = 0;
+  int cg_restores = 0;
 
   function automatic void clear_history();
     hist = '{default: -1};
@@ -186,6 +206,20 @@ module blh_part_seq_tb;
       end
       if (guard_freeze && !prev_freeze) freeze_ctrl = part_ctrl;
 
+      // Move cg_en only after a reference cycle while out of service. The
+      // freeze force of cg_en to 0 is the one exception.
+      if (part_ctrl.cg_en != prev_ctrl.cg_en && !prev_freeze &&
+          (guard_seq_state.flags.out_of_service || prev_out_of_service)) begin
+        cg_changes++;
+        if (part_ctrl.cg_en == '1 && part_ctrl.reset_req) cg_restores++;
+        if (!prev_phase_ref)
+          error($sformatf(
+                "cg_en changed from %b to %b after a cycle that is not a reference cycle",
+                prev_ctrl.cg_en,
+                part_ctrl.cg_en
+                ));
+      end
+
       // Collect run ends
       if (seq_status.done.valid) begin
         done_count++;
@@ -197,6 +231,9 @@ module blh_part_seq_tb;
     prev_ack = part_quiesce_ack;
     prev_done = part_reset_done;
     prev_freeze = guard_freeze;
+    prev_phase_ref = phase_ref;
+    prev_out_of_service = guard_seq_state.flags.out_of_service;
+    reference_age = phase_ref ? 0 : reference_age + 1;
   end
 
   // Stimulus helpers
@@ -230,7 +267,9 @@ module blh_part_seq_tb;
     end
   endtask
 
-  task automatic power_on();
+  // Start from power-on, and return in a cycle that lies the given number
+  // of cycles after a reference cycle
+  task automatic power_on(input int start_phase = 0);
     if (done_count != 0) error("run end not accounted for");
     @(negedge clk);
     por_n = 1'b0;
@@ -248,6 +287,7 @@ module blh_part_seq_tb;
     por_n = 1'b1;
     warm_rst_n = 1'b1;
     step(8);
+    while (reference_age % 4 != start_phase) step();
     clear_history();
     done_count = 0;
   endtask
@@ -419,6 +459,62 @@ module blh_part_seq_tb;
     if (seen) error("recover when not faulted gave a done");
   endtask
 
+  // Reset waits, swept across the expiry at every start phase. Each reset
+  // wait starts in the cycle before reset_req changes at the port, so the
+  // last latency that wins is T - 2, as for the quiesce wait, however long
+  // the clock restore waits for its reference cycle. The partition model
+  // needs a latency of 2 or more to answer after the request is sampled.
+  // A timeout of 3 can expire before the restore, and the wait for
+  // reset_done low needs a timeout of 4 to get past the first wait.
+  task automatic test_reset_timeouts();
+    int unsigned timeouts[2][2] = '{'{3, 12}, '{4, 12}};
+    $display("--- reset timeouts at every start phase");
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int index = 0; index < 2; index++) begin
+        for (int start_phase = 0; start_phase < 4; start_phase++) begin
+          for (int latency = 2; latency <= int'(timeouts[kind][index]) + 2; latency++) begin
+            reset_timeout_run(kind == 1, timeouts[kind][index], latency, start_phase);
+          end
+        end
+      end
+    end
+    $display("  %0d errors so far", errors);
+  endtask
+
+  task automatic reset_timeout_run(input bit fall, input int unsigned timeout, input int latency,
+                                   input int start_phase);
+    string wait_name = fall ? "low" : "high";
+    string name = $sformatf(
+        "reset %s timeout %0d latency %0d start phase %0d", wait_name, timeout, latency, start_phase
+    );
+    power_on(start_phase);
+    glb_cfg.reset_timeout = 16'(timeout);
+    if (fall) begin
+      u_partition.reset_rise_latency = 2;
+      u_partition.reset_fall_latency = latency;
+    end else begin
+      u_partition.reset_rise_latency = latency;
+    end
+    pulse_ctrl(1, 0, 0, 0);
+    if (latency <= int'(timeout) - 2) begin
+      expect_result(name, RESULT_FAIL);
+      expect_mission(name);
+      return;
+    end
+    expect_result(name, RESULT_RESET_TIMEOUT);
+    step(2);
+    if (!guard_seq_state.flags.faulted) error($sformatf("%s: not faulted", name));
+    if (!part_ctrl.clamp || !part_ctrl.quiesce_req || part_ctrl.reset_req == fall)
+      error($sformatf("%s: outputs not held", name));
+    glb_cfg.reset_timeout = 16'd100;
+    default_partition();
+    step(20);
+    pulse_ctrl(0, 0, 0, 1);
+    expect_result({name, ", recover"}, RESULT_RECOVERED);
+    step(2);
+    expect_mission(name);
+  endtask
+
   task automatic check_faulted(input string name, input bit reset_high);
     blh_part_ctrl_t held;
     step(2);
@@ -435,6 +531,7 @@ module blh_part_seq_tb;
 
   // Abort at every cycle of a run
   int worst_abort = 0;
+  int worst_drop_abort = 0;
   bit slow_engine = 0;
 
   task automatic test_aborts();
@@ -455,33 +552,40 @@ module blh_part_seq_tb;
     pulse_ctrl(0, 1, 1, 0);
     expect_result("budget abort", RESULT_BUDGET);
 
-    // Find the run length, then abort at each cycle of it, once with the
-    // default engine and once with long windows and a deep scan_en pipeline
+    // Find the run length, then abort at each cycle of it from each start
+    // phase, once with the default engine and once with long windows and a
+    // deep scan_en pipeline
     for (int shape = 0; shape < 2; shape++) begin
       power_on();
       slow_engine = shape == 1;
       pulse_ctrl(1, 0, 0, 0);
       wait_done(seen);
-      run_length = hist.end_pulse - hist.quiesce_rise + 4;
+      run_length = hist.end_pulse - hist.quiesce_rise + 8;
       for (int offset = 0; offset < run_length; offset++) begin
-        abort_at(offset);
+        for (int start_phase = 0; start_phase < 4; start_phase++) begin
+          abort_at(offset, start_phase);
+        end
       end
       $display("  engine shape %0d: %0d abort points, worst so far %0d cycles, %0d errors so far",
-               shape, run_length, worst_abort, errors);
+               shape, 4 * run_length, worst_abort, errors);
     end
     slow_engine = 0;
     $display("  worst abort to clamp and reset_req: %0d cycles at the sequencer, %0d at the ports",
              worst_abort, worst_abort + ABORT_TRANSIT);
+    $display("  worst abort with clamp high and clocks still on: %0d cycles at the sequencer",
+             worst_drop_abort);
+    if (worst_drop_abort == 0) error("no abort met the clock drop at scan entry");
   endtask
 
-  task automatic abort_at(input int offset);
+  task automatic abort_at(input int offset, input int start_phase);
     int abort_cycle;
     bit done_risen;
     bit clamp_before;
+    bit before_drop;
     int reach;
     bit seen;
-    string name = $sformatf("abort at %0d", offset);
-    power_on();
+    string name = $sformatf("abort at %0d, start phase %0d", offset, start_phase);
+    power_on(start_phase);
     pulse_ctrl(1, 0, 0, 0);
     step(offset);
     if (done_count != 0) begin
@@ -490,6 +594,7 @@ module blh_part_seq_tb;
     end
     done_risen = hist.done_rise >= 0;
     clamp_before = part_ctrl.clamp;
+    before_drop = part_ctrl.clamp && hist.clocks_off < 0;
     abort_cycle = cycle + 1;
     ctrl.abort_run = 1'b1;
     reach = -1;
@@ -519,6 +624,7 @@ module blh_part_seq_tb;
       if (reach < 0 || reach > int'(SEQ_ABORT_LIMIT))
         error($sformatf("%s: clamp and reset_req after %0d cycles", name, reach));
       if (reach > worst_abort) worst_abort = reach;
+      if (before_drop && reach > worst_drop_abort) worst_drop_abort = reach;
       if (hist.done_fall < 0 || hist.clamp_fall < hist.done_fall)
         error($sformatf("%s: exit did not complete the reset handshake", name));
     end else begin
@@ -549,15 +655,17 @@ module blh_part_seq_tb;
     power_on();
     pulse_ctrl(1, 0, 0, 0);
     wait_done(seen);
-    run_length = hist.end_pulse - hist.quiesce_rise + 4;
+    run_length = hist.end_pulse - hist.quiesce_rise + 8;
     phase_hit  = '0;
     for (int offset = 0; offset < run_length; offset++) begin
       for (int hold = 1; hold <= 5; hold += 4) begin
-        warm_reset_at(offset, hold);
+        for (int start_phase = 0; start_phase < 4; start_phase++) begin
+          warm_reset_at(offset, hold, start_phase);
+        end
       end
     end
     $display("  %0d warm reset points done, %0d recoveries, phases hit %b, %0d errors so far",
-             2 * run_length, recoveries, phase_hit, errors);
+             8 * run_length, recoveries, phase_hit, errors);
     // Every handshake phase must have met a warm reset
     for (int phase = 0; phase < 8; phase++) begin
       if (!phase_hit[phase]) error($sformatf("warm reset: handshake phase %0d never hit", phase));
@@ -581,12 +689,14 @@ module blh_part_seq_tb;
     expect_mission("recover after warm reset");
   endtask
 
-  task automatic warm_reset_at(input int offset, input int hold);
+  task automatic warm_reset_at(input int offset, input int hold, input int start_phase);
     bit out_of_service;
     bit seen;
     int phase;
-    string name = $sformatf("warm reset at %0d for %0d", offset, hold);
-    power_on();
+    string name = $sformatf(
+        "warm reset at %0d for %0d, start phase %0d", offset, hold, start_phase
+    );
+    power_on(start_phase);
     pulse_ctrl(1, 0, 0, 0);
     step(offset);
     if (done_count != 0) begin
@@ -662,10 +772,14 @@ module blh_part_seq_tb;
     test_normal_run();
     test_quiesce_timeout();
     test_timeouts();
+    test_reset_timeouts();
     test_aborts();
     test_warm_reset();
     test_power_on_reset();
     errors += u_partition.protocol_errors;
+    $display("--- %0d cg_en changes out of service checked, %0d of them clock restores under reset",
+             cg_changes, cg_restores);
+    if (cg_restores == 0) error("no clock restore was checked");
     if (errors == 0) begin
       $display("PASS blh_part_seq_tb (worst abort %0d cycles at the ports, limit %0d)",
                worst_abort + ABORT_TRANSIT, ABORT_LIMIT);

@@ -5,6 +5,7 @@ module blh_part_seq_tb_engine
 (
     input  logic            clk,
     input  logic            rst_n,
+    input  logic            phase_ref,
     input  logic            seq_scan_start,
     input  logic            seq_scan_abort,
     output logic            scan_seq_idle,
@@ -27,9 +28,19 @@ module blh_part_seq_tb_engine
   bit stopping;
   bit window_open;
   logic [7:0] scan_en_pipe;
+  logic [1:0] phase_q;
+  logic [1:0] phase_now;
+  bit window_edge;
 
-  // Run windows back to back until done or stopped. An open window
-  // always completes, and scan_en falls through a short pipeline.
+  // Open and close windows only where cg_en then moves at the port right
+  // after a reference cycle. The port lags window_open by two cycles, so
+  // window_open changes at the end of phase 2.
+  always_ff @(posedge clk) phase_q <= phase_ref ? 2'd1 : phase_q + 2'd1;
+  assign phase_now   = phase_ref ? 2'd0 : phase_q;
+  assign window_edge = phase_now == 2'd2;
+
+  // Run windows until done or stopped. An open window always completes,
+  // and scan_en falls through a short pipeline.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running <= 0;
@@ -61,14 +72,14 @@ module blh_part_seq_tb_engine
           stopping <= 1;
         end
         if (window_open) begin
-          if (window_count + 1 >= window_cycles) begin
+          if (window_count + 1 >= window_cycles && window_edge) begin
             window_open  <= 0;
             window_count <= 0;
           end else begin
             window_count <= window_count + 1;
           end
         end else if (!(stopping || seq_scan_abort) && cycle + 1 < run_cycles) begin
-          if (window_count + 1 >= gap_cycles) begin
+          if (window_count + 1 >= gap_cycles && window_edge) begin
             window_open  <= 1;
             window_count <= 0;
           end else begin
