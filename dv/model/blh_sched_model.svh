@@ -53,12 +53,16 @@ class blh_sched_world;
   bit report_pending[];
   bit faulted[];
   bit recovering[];
+  // Faulted until its recover exit ends, although the flag falls at the
+  // recover command (Timeouts)
+  bit recover_due[];
+  bit budget_ending[];
   longint unsigned run_cost[];
   int unsigned run_class[];
   longint unsigned hold_age[];
   longint unsigned cancel_age[];
-  // Cycles for which an admission, a refusal or a hold has been due; not
-  // part of the state compared when merging worlds
+  // Cycles for which an admission, a refusal or a hold has been due without
+  // one taking place; not part of the state compared when merging worlds
   longint unsigned admit_due_age;
   longint unsigned refuse_due_age;
   longint unsigned hold_due_age;
@@ -80,6 +84,8 @@ class blh_sched_world;
     report_pending = new[parts];
     faulted = new[parts];
     recovering = new[parts];
+    recover_due = new[parts];
+    budget_ending = new[parts];
     run_cost = new[parts];
     run_class = new[parts];
     hold_age = new[parts];
@@ -108,6 +114,8 @@ class blh_sched_world;
     copy.report_pending = report_pending;
     copy.faulted = faulted;
     copy.recovering = recovering;
+    copy.recover_due = recover_due;
+    copy.budget_ending = budget_ending;
     copy.run_cost = run_cost;
     copy.run_class = run_class;
     copy.hold_age = hold_age;
@@ -137,7 +145,8 @@ class blh_sched_world;
       report_pending[p],
       faulted[p],
       recovering[p],
-      1'b0
+      recover_due[p],
+      budget_ending[p]
     };
   endfunction
 
@@ -205,10 +214,17 @@ class blh_sched_world;
     return 4 * run_class[p] + (3 - prio[p]);
   endfunction
 
+  // A held run that ends for budget or by abort never resumes, so it blocks
+  // nothing (Budget: such a run ends through the abort exit)
+  function bit resumable(int unsigned q);
+    return held[q] && !abort_seen[q] && !budget_ending[q] && run_cost[q] <= budget &&
+        hold_age[q] < hold_limit;
+  endfunction
+
   // Eligible pending partition that competes for admission
   function bit contender(int unsigned p);
-    return pending[p] && !running[p] && !faulted[p] && !recovering[p] && !report_pending[p] &&
-        !update_mask[p] && cost[p] <= budget;
+    return pending[p] && !running[p] && !faulted[p] && !recovering[p] && !recover_due[p] &&
+        !report_pending[p] && !update_mask[p] && cost[p] <= budget;
   endfunction
 
   // Enforce an increase at once and a decrease once the counted sum fits
@@ -247,7 +263,10 @@ class blh_sched_world;
       blh_sched_input::IN_PRIO: prio[p] = int'(item.value);
       blh_sched_input::IN_UPDATE_MASK: update_mask[p] = item.value[0];
       blh_sched_input::IN_HOLD_LIMIT: hold_limit = item.value;
-      blh_sched_input::IN_FAULTED: faulted[p] = item.value[0];
+      blh_sched_input::IN_FAULTED: begin
+        faulted[p] = item.value[0];
+        if (item.value[0]) recover_due[p] = 1;
+      end
       blh_sched_input::IN_RECOVERING: recovering[p] = item.value[0];
       blh_sched_input::IN_REPORT_TAKEN: report_pending[p] = 0;
       blh_sched_input::IN_STOPPED: if (held[p]) stopped[p] = 1;
@@ -261,7 +280,7 @@ class blh_sched_world;
   function string admit_error(int unsigned p);
     if (!pending[p]) return "not pending";
     if (running[p]) return "already admitted";
-    if (faulted[p] || recovering[p]) return "faulted or recovering";
+    if (faulted[p] || recovering[p] || recover_due[p]) return "faulted or recovering";
     if (report_pending[p]) return "fault report not taken";
     if (update_mask[p]) return "update mask set";
     if (cost[p] > budget) return "cost above budget, must end with BUDGET";
@@ -271,7 +290,9 @@ class blh_sched_world;
       if (q != p && contender(q) && pending_rank(q) < pending_rank(p)) begin
         return $sformatf("partition %0d has priority", q);
       end
-      if (held[q] && run_rank(
+      if (resumable(
+              q
+          ) && run_rank(
               q
           ) <= pending_rank(
               p
@@ -289,8 +310,10 @@ class blh_sched_world;
     held[p] = 0;
     stopped[p] = 0;
     abort_seen[p] = 0;
+    budget_ending[p] = 0;
     run_cost[p] = cost[p];
     run_class[p] = pending_class[p];
+    admit_due_age = 0;
     settle();
   endfunction
 
@@ -323,6 +346,7 @@ class blh_sched_world;
     held[p] = 1;
     stopped[p] = 0;
     hold_age[p] = 0;
+    hold_due_age = 0;
     settle();
   endfunction
 
@@ -332,7 +356,9 @@ class blh_sched_world;
     if (stopped[p] && counted() + run_cost[p] > enforced) return "does not fit the budget";
     if (!stopped[p] && unheld() + run_cost[p] > budget) return "does not fit the budget";
     for (int unsigned q = 0; q < parts; q++) begin
-      if (q != p && held[q] && run_rank(
+      if (q != p && resumable(
+              q
+          ) && run_rank(
               q
           ) < run_rank(
               p
@@ -350,6 +376,16 @@ class blh_sched_world;
     settle();
   endfunction
 
+  // The scheduler ends a held run for budget
+  function string budget_abort_error(int unsigned p, int unsigned slack);
+    if (!running[p]) return "not running";
+    if (!held[p]) return "budget end of a run not held";
+    if (run_cost[p] <= budget && hold_age[p] + slack < hold_limit) begin
+      return "budget end while neither held too long nor above budget";
+    end
+    return "";
+  endfunction
+
   function string start_error(int unsigned p);
     if (!running[p]) return "not admitted";
     if (started[p]) return "already started";
@@ -360,7 +396,9 @@ class blh_sched_world;
   function string end_error(int unsigned p, int unsigned result, bit admitted, int unsigned slack);
     if (admitted) begin
       if (!running[p]) begin
-        if ((faulted[p] || recovering[p]) && (result == 7 || result == 8)) return "";
+        if ((faulted[p] || recovering[p] || recover_due[p]) && (result == 7 || result == 8)) begin
+          return "";
+        end
         return "not running";
       end
       if (result == 2 && !abort_seen[p]) return "ABORTED without an abort";
@@ -371,12 +409,13 @@ class blh_sched_world;
       return "";
     end
     if (running[p] && !cancel_due[p]) begin
-      if ((faulted[p] || recovering[p]) && (result == 7 || result == 8)) return "";
+      if ((faulted[p] || recovering[p] || recover_due[p]) && (result == 7 || result == 8))
+        return "";
       return "run in progress ended as not admitted";
     end
     if (result == 2 && cancel_due[p]) return "";
     if (result == 3 && pending[p] && cost[p] > budget) return "";
-    if ((faulted[p] || recovering[p]) && (result == 7 || result == 8)) return "";
+    if ((faulted[p] || recovering[p] || recover_due[p]) && (result == 7 || result == 8)) return "";
     return "no cancelled request or budget refusal to end";
   endfunction
 
@@ -387,14 +426,17 @@ class blh_sched_world;
       held[p] = 0;
       stopped[p] = 0;
       abort_seen[p] = 0;
+      budget_ending[p] = 0;
       hold_age[p] = 0;
       if (result != 0) report_pending[p] = 1;
     end else if (result == 2 && cancel_due[p]) begin
       cancel_due[p] = 0;
     end else if (result == 3 && pending[p]) begin
       pending[p] = 0;
+      refuse_due_age = 0;
     end else if (result == 7 || result == 8) begin
       report_pending[p] = 1;
+      recover_due[p] = 0;
     end
     settle();
   endfunction
@@ -426,6 +468,7 @@ class blh_sched_model;
   longint unsigned cycle;
   int unsigned next_id;
   int unsigned overflows;
+  int unsigned peak_worlds;
 
   protected blh_sched_world worlds[$];
   protected longint unsigned abort_cycle[];
@@ -451,6 +494,7 @@ class blh_sched_model;
     copy.cycle = cycle;
     copy.next_id = next_id;
     copy.overflows = overflows;
+    copy.peak_worlds = peak_worlds;
     copy.abort_cycle = abort_cycle;
     copy.counted_history = counted_history;
     copy.worlds.delete();
@@ -603,6 +647,7 @@ class blh_sched_model;
         end
       end
     end
+    if (kept.size() > peak_worlds) peak_worlds = kept.size();
     return kept;
   endfunction
 
@@ -672,6 +717,7 @@ class blh_sched_model;
     OUT_HOLD,
     OUT_RESUME,
     OUT_START,
+    OUT_BUDGET_ABORT,
     OUT_END
   } output_e;
 
@@ -689,6 +735,7 @@ class blh_sched_model;
         OUT_HOLD: error = all[i].hold_error(p);
         OUT_RESUME: error = all[i].resume_error(p);
         OUT_START: error = all[i].start_error(p);
+        OUT_BUDGET_ABORT: error = all[i].budget_abort_error(p, slack);
         default: error = all[i].end_error(p, result, admitted, slack);
       endcase
       if (error == "") accepted.push_back(all[i]);
@@ -705,6 +752,7 @@ class blh_sched_model;
         OUT_HOLD: accepted[i].hold(p);
         OUT_RESUME: accepted[i].resume(p);
         OUT_START: accepted[i].started[p] = 1;
+        OUT_BUDGET_ABORT: accepted[i].budget_ending[p] = 1;
         default: accepted[i].finish(p, result, admitted);
       endcase
     end
@@ -729,6 +777,11 @@ class blh_sched_model;
   // Start of the run after a good snapshot
   function string on_start(int unsigned p);
     return check_output(OUT_START, p);
+  endfunction
+
+  // Budget abort sent to a held run
+  function string on_budget_abort(int unsigned p);
+    return check_output(OUT_BUDGET_ABORT, p);
   endfunction
 
   // Run end with its result code; admitted is 0 for a request cancelled or

@@ -81,6 +81,10 @@ module blh_scheduler_chk
   start_only_admitted :
   assert property ((start_q & ~admitted_q) == '0);
 
+  // A hold goes only to a run that has not ended
+  hold_only_admitted :
+  assert property (((held_q & ~$past(held_q)) & ~admitted_q) == '0);
+
   // Snapshot request held until accepted
   snap_request_held :
   assert property (snap_req.valid && !snap_ready |=> snap_req.valid && $stable(snap_req.partition));

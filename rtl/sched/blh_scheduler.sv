@@ -136,6 +136,9 @@ module blh_scheduler
   logic [P-1:0][KEY_W-1:0] hold_key;
   logic hold_pick_valid_q;
   logic [P-1:0] hold_pick_q;
+  logic [1:0] commit_history_q;
+  logic [1:0] release_history_q;
+  logic hold_blocked;
   logic hold_issue;
   logic [P-1:0] hold_go;
   logic [COST_W-1:0] hold_cost;
@@ -387,13 +390,16 @@ module blh_scheduler
 
   // Commit the pick when it is still a candidate and fits. The fit flags are
   // two cycles old, so any budget change in that window blocks the commit.
+  // A run end or a release also blocks it, because the partition it frees is
+  // missing from a pick made before the release.
   assign pick_still_valid = pick_valid_q && ((pick_q & candidate & ~abort_now) != '0);
   assign pick_is_resume = (pick_q & resume_eligible) != '0;
   assign pick_counted = (pick_q & counted_q) != '0;
   assign pick_fits = ((pick_q & fits_q) != '0) || (pick_is_resume && pick_counted);
 
   assign commit_blocked = (unsafe_history_q != '0) || config_unsafe ||
-      (!pick_is_resume && (snap_state_q != SNAP_IDLE));
+      (!pick_is_resume && (snap_state_q != SNAP_IDLE)) || (run_end != '0) || release_issue ||
+      (release_history_q != '0);
 
   assign commit = pick_still_valid && pick_fits && !commit_blocked;
   assign admit_go = commit && !pick_is_resume ? pick_q : '0;
@@ -430,8 +436,14 @@ module blh_scheduler
       .pick_q         (hold_pick_q)
   );
 
+  // The hold pick is two cycles old, so it may miss a run admitted or resumed
+  // since. Wait those cycles out, and wait while an ended run's cost is still
+  // in the unheld sum.
+  assign hold_blocked = commit || (commit_history_q != '0) || (run_end != '0) ||
+      (snap_end_go != '0) || release_issue || ((counted_q & ~admitted_q) != '0);
+
   assign hold_issue = hold_pick_valid_q && ((hold_pick_q & hold_eligible & ~abort_now) != '0) &&
-      (unheld_sum_q > access_sched_cfg.budget) && !release_issue;
+      (unheld_sum_q > access_sched_cfg.budget) && !hold_blocked;
   assign hold_go = hold_issue ? hold_pick_q : '0;
 
   always_comb begin
@@ -464,6 +476,17 @@ module blh_scheduler
         release_cost   = release_cost | cost_q[p];
         release_unheld = release_unheld | !held_q[p];
       end
+    end
+  end
+
+  // Remember recent commits and releases
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_history_q  <= '0;
+      release_history_q <= '0;
+    end else begin
+      commit_history_q  <= {commit_history_q[0], commit};
+      release_history_q <= {release_history_q[0], release_issue};
     end
   end
 
@@ -559,9 +582,11 @@ module blh_scheduler
           counted_q[p] <= 1'b0;
         end
 
+        // Keep the cost of a run ended at its snapshot until that end has
+        // gone to Diag, so that COUNTED never drops ahead of the run end.
         if (release_issue && release_grant[p]) begin
           release_q[p] <= 1'b0;
-        end else if (counted_q[p] && (run_end[p] || snap_end_go[p] ||
+        end else if (counted_q[p] && (run_end[p] || (end_grant[p] && end_admitted_q[p]) ||
                                       (held_q[p] && started_q[p] && !resume_go[p] &&
                                        fabric_sched_status[p].stopped &&
                                        (hold_settle_q[p] == '0)))) begin

@@ -193,6 +193,8 @@ class sched_scoreboard;
     // Admissions wait behind one snapshot at a time, which the slow snapshot
     // phase stretches to about a hundred cycles
     model.slack = 400;
+    // Cap the states so that a run stays short; dropping any fails the test
+    model.max_worlds = 4096;
     model.configure(vif.cfg.budget, cost, prio, 64'(vif.cfg.update_mask), vif.cfg.hold_limit);
     lagged.delete();
     cfg_prev = vif.cfg;
@@ -477,6 +479,10 @@ class sched_scoreboard;
       if (vif.sched_ctrl[p].abort_run) begin
         abort_sent[p] = 1;
         abort_deadline[p] = 0;
+        if (vif.sched_ctrl[p].abort_budget) begin
+          trace(p, "budget abort");
+          model_check(model.on_budget_abort(p));
+        end
       end
     end
 
@@ -827,6 +833,8 @@ class sched_scoreboard;
              total_budget_ends);
     $display("  model: %0d events checked, %0d rejected, %0d accepted on an older view, %0d states",
              model_events, model_errors, lag_accepts, model.world_count());
+    $display("  model: at most %0d states kept, cap %0d, %0d dropped", model.peak_worlds,
+             model.max_worlds, model.overflows);
   endfunction
 
 endclass

@@ -6,6 +6,8 @@ module blh_sched_tb;
   import blh_sched_tb_pkg::*;
 
   localparam int unsigned UP_STAGES = FABRIC_STAGES + 1;
+  localparam int unsigned P = NUM_PARTITIONS;
+  localparam int unsigned RANDOM_PARTS = 4;
 
   logic clk;
   blh_sched_if vif (.clk(clk));
@@ -60,7 +62,8 @@ module blh_sched_tb;
     sched_test   test;
     int unsigned seed;
     int unsigned failures;
-    int unsigned scale;
+    int unsigned window;
+    int unsigned shift;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
@@ -74,20 +77,28 @@ module blh_sched_tb;
     test.reset(1'b1);
     test.default_config();
 
-    // Keep the large build inside the CI time, since the model keeps more states
-    scale = (NUM_PARTITIONS > 4) ? 8 : 1;
-    test.random_traffic("random requests", 8000 / scale, 0, 0);
+    // The model keeps every state the scheduler may be in, which grows
+    // steeply with the number of partitions that have requests in flight.
+    // Give random traffic a window of at most RANDOM_PARTS partitions,
+    // moved along for each phase so that every partition takes part.
+    window = (P > RANDOM_PARTS) ? RANDOM_PARTS : P;
+    shift  = (P > RANDOM_PARTS) ? RANDOM_PARTS - 1 : 0;
+
+    test.use_partitions(0, window);
+    test.random_traffic("random requests", 8000, 0, 0);
     test.drain("random requests");
 
-    test.random_traffic("random with budget writes", 10000 / scale, 1, 2);
+    test.use_partitions(shift, window);
+    test.random_traffic("random with budget writes", 10000, 1, 2);
     test.drain("random with budget writes");
 
+    test.use_partitions(2 * shift, window);
     test.knobs.crc_percent = 15;
     test.knobs.config_percent = 15;
     test.knobs.ready_percent = 20;
     test.knobs.snap_delay_min = 20;
     test.knobs.snap_delay_max = 90;
-    test.random_traffic("slow and failing snapshots", 8000 / scale, 1, 2);
+    test.random_traffic("slow and failing snapshots", 8000, 1, 2);
     test.drain("slow and failing snapshots");
     test.knobs.crc_percent = 0;
     test.knobs.config_percent = 0;
@@ -95,17 +106,21 @@ module blh_sched_tb;
     test.knobs.snap_delay_min = 2;
     test.knobs.snap_delay_max = 20;
 
+    test.use_partitions(3 * shift, window);
     test.knobs.stop_delay_max = 30;
     test.knobs.reset_timeout_percent = 5;
-    test.random_traffic("holds, resumes and faults", 10000 / scale, 5, 1);
+    test.random_traffic("holds, resumes and faults", 10000, 5, 1);
     test.drain("holds, resumes and faults");
     test.knobs.stop_delay_max = 8;
 
+    test.use_partitions(4 * shift, window);
     test.random_traffic("reset in mid-traffic", 3000, 2, 2);
     test.reset(1'b1);
     test.default_config();
+    test.use_partitions(5 * shift, window);
     test.random_traffic("after reset", 5000, 2, 2);
     test.drain("after reset");
+    test.use_partitions(0, P);
 
     test.default_config();
     test.dr03();

@@ -39,6 +39,7 @@ package blh_sched_tb_pkg;
     int unsigned report_hold_min = 1;
     int unsigned report_hold_max = 30;
     bit [P-1:0] report_block = '0;
+    bit [P-1:0] active = '1;
     bit [P-1:0] always_fail = '0;
   endclass
 

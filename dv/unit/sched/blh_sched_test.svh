@@ -190,7 +190,15 @@ class sched_test;
     scoreboard.summary();
   endtask
 
-  // Random traffic from every source
+  // Limit random requests to a window of partitions, wrapping around
+  function void use_partitions(int unsigned first, int unsigned count);
+    knobs.active = '0;
+    for (int unsigned index = 0; index < count; index++) begin
+      knobs.active[(first+index)%P] = 1'b1;
+    end
+  endfunction
+
+  // Random traffic from every active source
   task random_traffic(string name, int unsigned length, int unsigned budget_percent,
                       int unsigned abort_percent);
     $display("[%0d] %s: %0d cycles", scoreboard.cycle, name, length);
@@ -208,6 +216,10 @@ class sched_test;
         command.abort_run[p] = (abort_percent != 0) && (($urandom % 1000) < abort_percent);
         command.recover[p] = vif.sched_status[p].faulted && chance(5);
       end
+      sm_request &= knobs.active;
+      sm_abort &= knobs.active;
+      command.start &= knobs.active;
+      command.abort_run &= knobs.active;
       command.keyon = ($urandom % 1000) < 3;
       vif.sm_test_req <= sm_request;
       vif.sm_abort <= sm_abort;
@@ -221,6 +233,9 @@ class sched_test;
       if (($urandom % 1000) < 5) begin
         int unsigned p;
         p = draw(0, P - 1);
+        while (!knobs.active[p]) begin
+          p = (p + 1) % P;
+        end
         vif.cfg.cost[p] <= COST_W'(draw(1, 60));
         vif.cfg.prio[p] <= PRIO_W'(draw(0, 3));
       end
@@ -228,6 +243,17 @@ class sched_test;
         vif.cfg.timer_period <= draw(0, 1) ? 32'(draw(200, 2000)) : '0;
       end
       @(posedge vif.clk);
+
+      // Stop once the model has dropped states, since it checks no more
+      if (scoreboard.model.overflows != 0) begin
+        fail($sformatf(
+             "%s: model state cap hit after %0d cycles, %0d states at most",
+             name,
+             step,
+             scoreboard.model.peak_worlds
+             ));
+        break;
+      end
     end
     vif.sm_test_req <= '0;
     vif.sm_abort <= '0;
