@@ -643,7 +643,8 @@ Register access
 Both masters see one register space through one register-file port. The APB
 takes exactly two wait states for a read and one for a write (``PREADY`` high
 in the third and second access cycle), except while a snapshot holds the
-access off, after which the same waits apply. ``PSLVERR`` is 1 for an
+access off, after which the same waits apply. A transfer whose setup phase
+falls while the internal warm reset is asserted takes one more wait state. ``PSLVERR`` is 1 for an
 unmapped address, a write to a read-only register, a write refused by the
 lock, a partial-strobe write to a table word, a mismatched table commit, and
 a refused ``ATE_OWNER`` write. A refused write changes nothing. Reads of

@@ -58,6 +58,7 @@ module blh_access
 );
 
   blh_reg_req_t apb_req;
+  blh_reg_decode_t apb_decode;
   logic apb_grant;
   logic apb_write_error;
   blh_reg_req_t tap_req;
@@ -105,6 +106,7 @@ module blh_access
       .PREADY         (PREADY),
       .PSLVERR        (PSLVERR),
       .apb_req        (apb_req),
+      .apb_decode     (apb_decode),
       .apb_grant      (apb_grant),
       .apb_write_error(apb_write_error),
       .read_rsp       (read_rsp)
@@ -144,6 +146,7 @@ module blh_access
       .rst_n                  (rst_n),
       .guard_freeze           (guard_freeze),
       .apb_req                (apb_req),
+      .apb_decode             (apb_decode),
       .apb_grant              (apb_grant),
       .apb_write_error        (apb_write_error),
       .tap_req                (tap_req),

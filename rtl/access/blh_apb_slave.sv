@@ -21,14 +21,23 @@ module blh_apb_slave
     output logic                PSLVERR,
 
     // Register file
-    output blh_reg_req_t apb_req,
-    input  logic         apb_grant,
-    input  logic         apb_write_error,
-    input  blh_reg_rsp_t read_rsp
+    output blh_reg_req_t    apb_req,
+    output blh_reg_decode_t apb_decode,
+    input  logic            apb_grant,
+    input  logic            apb_write_error,
+    input  blh_reg_rsp_t    read_rsp
 );
 
   logic access_phase;
+  logic capture;
+  logic pending_q;
   logic issued_q;
+  logic write_q;
+  logic [ADDR_W-1:0] addr_q;
+  logic [DATA_W-1:0] wdata_q;
+  logic [DATA_W/8-1:0] strb_q;
+  blh_reg_decode_t port_decode;
+  blh_reg_decode_t decode_q;
   logic write_done_q;
   logic write_error_q;
   logic read_done;
@@ -36,15 +45,61 @@ module blh_apb_slave
 
   assign access_phase = PSEL && PENABLE;
 
+  // Take the request in the setup phase, so the decode and write checks start
+  // from flops with the same waits. A transfer first seen in its access phase,
+  // as after a reset that ends mid-transfer, is taken there one cycle late.
+  assign capture = PSEL && !pending_q && !issued_q;
+
+  blh_reg_decode u_decode (
+      .addr  (PADDR),
+      .decode(port_decode)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+      issued_q  <= 1'b0;
+    end else begin
+      if (capture) begin
+        pending_q <= 1'b1;
+      end else if (apb_grant) begin
+        pending_q <= 1'b0;
+      end
+      if (transfer_end) begin
+        issued_q <= 1'b0;
+      end else if (apb_grant) begin
+        issued_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q  <= 1'b0;
+      addr_q   <= '0;
+      wdata_q  <= '0;
+      strb_q   <= '0;
+      decode_q <= '0;
+    end else if (capture) begin
+      write_q  <= PWRITE;
+      addr_q   <= PADDR;
+      wdata_q  <= PWDATA;
+      strb_q   <= PSTRB;
+      decode_q <= port_decode;
+    end
+  end
+
   // Request once per transfer, held until granted
   always_comb begin
     apb_req = '0;
-    apb_req.valid = access_phase && !issued_q;
-    apb_req.write = PWRITE;
-    apb_req.addr = PADDR;
-    apb_req.wdata = PWDATA;
-    apb_req.strb = PSTRB;
+    apb_req.valid = pending_q;
+    apb_req.write = write_q;
+    apb_req.addr = addr_q;
+    apb_req.wdata = wdata_q;
+    apb_req.strb = strb_q;
   end
+
+  assign apb_decode = decode_q;
 
   assign read_done = read_rsp.valid && !read_rsp.tap;
   assign PREADY = !guard_freeze && (write_done_q || read_done);
@@ -52,17 +107,11 @@ module blh_apb_slave
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      issued_q <= 1'b0;
-      write_done_q <= 1'b0;
+      write_done_q  <= 1'b0;
       write_error_q <= 1'b0;
     end else begin
-      if (transfer_end) begin
-        issued_q <= 1'b0;
-      end else if (apb_req.valid && apb_grant) begin
-        issued_q <= 1'b1;
-      end
-      write_done_q <= apb_req.valid && apb_grant && PWRITE;
-      if (apb_req.valid && apb_grant && PWRITE) begin
+      write_done_q <= apb_grant && write_q;
+      if (apb_grant && write_q) begin
         write_error_q <= apb_write_error;
       end
     end

@@ -10,13 +10,14 @@ module blh_regfile
     input logic guard_freeze,
 
     // Master requests
-    input  blh_reg_req_t apb_req,
-    output logic         apb_grant,
-    output logic         apb_write_error,
-    input  blh_reg_req_t tap_req,
-    output logic         tap_grant,
-    output logic         tap_write_error,
-    output blh_reg_rsp_t read_rsp,
+    input  blh_reg_req_t    apb_req,
+    input  blh_reg_decode_t apb_decode,
+    output logic            apb_grant,
+    output logic            apb_write_error,
+    input  blh_reg_req_t    tap_req,
+    output logic            tap_grant,
+    output logic            tap_write_error,
+    output blh_reg_rsp_t    read_rsp,
 
     // Snapshot hold-off
     input logic              snap_busy,
@@ -55,7 +56,6 @@ module blh_regfile
   };
   localparam logic [DATA_W-1:0] CHAINS_WORD = DATA_W'(NUM_CHAINS);
 
-  blh_reg_decode_t apb_decode;
   blh_reg_decode_t tap_decode;
   logic apb_hold;
   logic tap_hold;
@@ -107,12 +107,7 @@ module blh_regfile
   logic [DATA_W-1:0] read_data;
   blh_reg_rsp_t read_rsp_q2;
 
-  // Decode both masters
-  blh_reg_decode u_apb_decode (
-      .addr  (apb_req.addr),
-      .decode(apb_decode)
-  );
-
+  // Decode the TAP, the APB slave registers its own decode
   blh_reg_decode u_tap_decode (
       .addr  (tap_req.addr),
       .decode(tap_decode)

@@ -9,13 +9,17 @@ module blh_access_chk
     input logic guard_freeze,
 
     // APB4
-    input logic              PSEL,
-    input logic              PENABLE,
-    input logic              PWRITE,
-    input logic [DATA_W-1:0] PRDATA,
-    input logic              PREADY,
-    input logic              PSLVERR,
-    input logic              apb_grant,
+    input logic                                        PSEL,
+    input logic                                        PENABLE,
+    input logic                                        PWRITE,
+    input logic                         [  ADDR_W-1:0] PADDR,
+    input logic                         [  DATA_W-1:0] PWDATA,
+    input logic                         [DATA_W/8-1:0] PSTRB,
+    input logic                         [  DATA_W-1:0] PRDATA,
+    input logic                                        PREADY,
+    input logic                                        PSLVERR,
+    input logic                                        apb_grant,
+    input blh_access_pkg::blh_reg_req_t                apb_req,
 
     // Snapshot
     input logic                            snap_busy,
@@ -75,6 +79,24 @@ module blh_access_chk
 
   apb_ready_low_in_freeze :
   assert property (@(posedge clk) disable iff (reset_active) guard_freeze |-> !PREADY);
+
+  // Every access phase follows a setup phase
+  apb_setup_before_access :
+  assert property (@(posedge clk) disable iff (reset_active) PSEL && PENABLE && !$past(
+      PSEL && PENABLE
+  ) |-> $past(
+      PSEL && !PENABLE
+  ));
+
+  // Registered request matches the port through the access phase
+  apb_request_only_in_transfer :
+  assert property (@(posedge clk) disable iff (reset_active) apb_req.valid |-> PSEL);
+
+  apb_request_matches_port :
+  assert property (@(posedge clk) disable iff (reset_active)
+      PSEL && PENABLE && apb_req.valid |->
+      apb_req.write == PWRITE && apb_req.addr == PADDR && apb_req.wdata == PWDATA &&
+      apb_req.strb == PSTRB);
 
   // Fixed waits after the grant
   apb_write_one_wait :
@@ -227,10 +249,14 @@ bind blh_access blh_access_chk access_chk (
     .PSEL                     (PSEL),
     .PENABLE                  (PENABLE),
     .PWRITE                   (PWRITE),
+    .PADDR                    (PADDR),
+    .PWDATA                   (PWDATA),
+    .PSTRB                    (PSTRB),
     .PRDATA                   (PRDATA),
     .PREADY                   (PREADY),
     .PSLVERR                  (PSLVERR),
     .apb_grant                (apb_grant),
+    .apb_req                  (apb_req),
     .snap_busy                (snap_busy),
     .snap_partition           (snap_partition),
     .apb_addr                 (apb_req.addr[15:8]),

@@ -568,6 +568,13 @@ package access_tb_pkg;
     task automatic idle_then_setup(bit write, bit [15:0] addr, bit [31:0] data, bit [3:0] strb,
                                    bit no_idle);
       int idle;
+
+      // Start on a falling edge. A caller that wakes on the TAP clock can share
+      // a time step with the falling edge of clk, and driving PSEL there races
+      // the edge and can skip the setup phase.
+      if (vif.clk !== 1'b0) begin
+        @(negedge vif.clk);
+      end
       idle = no_idle ? 0 : $urandom_range(max_idle, 0);
       repeat (idle) @(negedge vif.clk);
       vif.PSEL = 1;
@@ -1820,6 +1827,23 @@ package access_tb_pkg;
       vif.guard_freeze = 0;
       apb_read_checked(A_QUIESCE_TIMEOUT, "first cycle after freeze", 1);
       check(apb.last_waits == 2, "first access after freeze keeps its waits");
+
+      // Reset ends while an APB write is already in its access phase
+      vif.guard_freeze = 1;
+      repeat (2) @(negedge vif.clk);
+      vif.rst_n = 0;
+      model.warm_reset();
+      repeat (2) @(negedge vif.clk);
+      fork
+        apb_write_checked(A_TIMER_PERIOD, 32'h0BAD_F00D, 4'hF, "rst_n ends in access phase", 1);
+        begin
+          repeat (3) @(negedge vif.clk);
+          vif.rst_n = 1;
+          repeat (4) @(negedge vif.clk);
+          vif.guard_freeze = 0;
+        end
+      join
+      apb_read_checked(A_TIMER_PERIOD, "rst_n ends in access phase");
 
       // TAP during reset reports core in reset and has no effect
       vif.guard_freeze = 1;

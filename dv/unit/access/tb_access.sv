@@ -69,4 +69,11 @@ module tb_access;
     $finish;
   end
 
+  // Stop a hung transfer instead of running forever
+  initial begin
+    #(10ms);
+    $display("FAIL: access unit testbench timed out");
+    $fatal(1, "timeout");
+  end
+
 endmodule
