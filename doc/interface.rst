@@ -282,7 +282,11 @@ The per-pattern overhead is the number of cycles from ``t0`` to the first
 shift pulse of the next load, minus ``S``. With ``S`` = 2, every domain at
 1:1 taking two pulses, ``dead_pre`` = ``dead_post`` = 1 and the default
 stagger, the overhead is at most 8 cycles in both builds. Interval
-boundaries add no cycles when the next table entry has arrived.
+boundaries add no cycles when the next table entry has arrived and ``3 * (L -
+1) * S + 4 * g >= 11``, where ``g`` is the number of cycles from the last
+shift pulse of a load to the first of the next. Every setting with the
+default stagger meets this. Shorter loads lose at most two cycles at a
+boundary.
 
 Pattern generation
 ------------------

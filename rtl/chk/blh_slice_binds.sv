@@ -21,5 +21,13 @@ bind blh_slice blh_slice_chk slice_chk (
     .clk_comp_misr_en (clk_comp_misr_en),
     .slice_fabric_up  (slice_fabric_up),
     .fabric_slice_down(fabric_slice_down),
-    .decomp_fifo_room (decomp.fifo_push_ready)
+    .decomp_fifo_room (decomp.fifo_push_ready),
+    .seq_scan_abort   (seq_scan_abort),
+    .record_load      (pat_seq.record_load),
+    .record_push_ready(pat_seq.record_push_ready),
+    .record_discard   (pat_seq.record_discard),
+    .result_valid     (misr_seq_result_valid),
+    .record_reserved  (pat_seq.record_reserved_q),
+    .golden_take      (misr_seq_golden_take),
+    .golden_valid     (pat_seq.golden_pop_valid)
 );

@@ -24,7 +24,15 @@ module blh_slice_chk
     input logic                                   clk_comp_misr_en,
     input blh_slice_up_t                          slice_fabric_up,
     input blh_slice_down_t                        fabric_slice_down,
-    input logic                                   decomp_fifo_room
+    input logic                                   decomp_fifo_room,
+    input logic                                   seq_scan_abort,
+    input logic                                   record_load,
+    input logic                                   record_push_ready,
+    input logic                                   record_discard,
+    input logic                                   result_valid,
+    input logic            [            2:0]      record_reserved,
+    input logic                                   golden_take,
+    input logic                                   golden_valid
 );
 
   localparam int unsigned SAMPLE_W = LEN_W + 1;
@@ -138,6 +146,19 @@ module blh_slice_chk
     )) |-> edge_last_q[domain]);
   end
 
+  // After an abort in test no enable window opens, so only windows already
+  // open at the port complete
+  for (genvar domain = 0; domain < NUM_DOMAINS; domain++) begin : g_abort
+    abort_no_new_window :
+    assert property ($past(
+        seq_scan_abort
+    ) && !guard_freeze && !$past(
+        guard_freeze
+    ) && part_cg_en[domain] |-> $past(
+        part_cg_en[domain]
+    ) && !edge_last_q[domain]);
+  end
+
   // No pulse and no scan enable from the engine while unclamped
   unclamped_no_pulse :
   assert property (!part_clamp |-> clk_seq_cg_en == '0 && !clk_seq_scan_en);
@@ -145,6 +166,17 @@ module blh_slice_chk
   // The first unload of a run never enters a signature
   first_unload_not_counted :
   assert property (clk_comp_sample && first_unload |-> !clk_comp_misr_en);
+
+  // Every signature result has its record slot, and every interval compare
+  // its golden signature
+  result_has_slot :
+  assert property (result_valid && !record_discard |-> record_reserved != '0);
+
+  record_never_refused :
+  assert property (record_load |-> record_push_ready);
+
+  golden_present :
+  assert property (golden_take |-> golden_valid);
 
   // Records only with the credit, one prefetch outstanding
   record_with_credit :

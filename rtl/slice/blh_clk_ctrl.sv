@@ -20,6 +20,7 @@ module blh_clk_ctrl
     input  logic                         seq_clk_stop,
     input  logic                         seq_clk_hold,
     input  logic                         seq_clk_record_block,
+    input  logic                         seq_clk_record_room,
     input  logic                         seq_clk_cmd_valid,
     output logic                         clk_seq_cmd_ready,
     input  logic                         seq_clk_cmd_flush,
@@ -33,13 +34,13 @@ module blh_clk_ctrl
     input  logic                         seq_clk_cmd_sig_end,
     input  logic                         seq_clk_cmd_rerun,
     input  logic                         seq_clk_cmd_pass_start,
-    input  logic                         misr_clk_result_valid,
     input  logic                         decomp_clk_in_valid,
     input  logic [NUM_CHANNELS-1:0]      decomp_clk_in_data,
     output logic                         clk_decomp_in_pop,
     input  logic                         decomp_clk_mask_ready,
     input  logic                         decomp_clk_out_room,
     output logic                         clk_decomp_out_take,
+    output logic [             2:0]      clk_decomp_out_cancel,
     output logic                         clk_prpg_step,
     output logic                         clk_prpg_flush,
     output logic                         clk_prpg_clear,
@@ -62,7 +63,8 @@ module blh_clk_ctrl
     output logic                         clk_seq_idle,
     output logic                         clk_seq_stopped,
     output logic                         clk_seq_drained,
-    output logic                         clk_seq_record_stall
+    output logic                         clk_seq_record_stall,
+    output logic                         clk_seq_sig_reserve
 );
 
   // Events are decided LEAD cycles ahead of the partition port. The step
@@ -75,6 +77,7 @@ module blh_clk_ctrl
   localparam int unsigned WINDOW_TAPS = 4;
   localparam int unsigned STEPS_W = LEN_W + 2;
   localparam int unsigned ELAPSED_W = 5;
+  localparam int unsigned CANCEL_W = 3;
 
   typedef enum logic [2:0] {
     CLK_OFF = 3'd0,
@@ -157,7 +160,6 @@ module blh_clk_ctrl
   logic [NUM_TP-1:0] tp_en_q;
   logic [NUM_TP-1:0] tp_en_now;
   logic stopped_q;
-  logic sig_inflight_q;
   logic [1:0] phase_q;
   logic [1:0] event_phase;
 
@@ -179,6 +181,7 @@ module blh_clk_ctrl
   logic response_live;
   logic step_unload;
   logic step_sig_end;
+  logic load_sig_end;
   logic time_ok;
   logic ate_ok;
   logic record_ok;
@@ -187,11 +190,22 @@ module blh_clk_ctrl
   logic capture_done;
 
   ctrl_event_t ctrl_event;
+  ctrl_event_t ctrl_stage_q[CTRL_DELAY];
   ctrl_event_t ctrl_q;
+  ctrl_event_t ctrl_out;
+  ctrl_event_t ctrl_sent_q;
   step_event_t step_event;
+  step_event_t step_stage_q[STEP_DELAY];
   step_event_t step_q;
   sample_event_t sample_event;
+  sample_event_t sample_stage_q[SAMPLE_DELAY];
   sample_event_t sample_q;
+  logic [CANCEL_W-1:0] cancel_count;
+  logic kill;
+  logic [NUM_DOMAINS-1:0] port_edge;
+  logic [NUM_DOMAINS-1:0] cg_keep;
+  logic [NUM_DOMAINS-1:0] cg_out;
+  logic [NUM_DOMAINS-1:0] cg_sent_q;
   logic [WINDOW_TAPS:1][NUM_DOMAINS-1:0] pulse_q;
   logic [NUM_DOMAINS-1:0] pulse_event;
   logic [NUM_DOMAINS-1:0] cg_en_d;
@@ -282,6 +296,7 @@ module blh_clk_ctrl
   assign response_live = response_valid_q && !(first_step && source.pass_start);
   assign step_unload = step_shift && response_live;
   assign step_sig_end = step_unload && step_last && response_q.sig_end && !cfg_ate;
+  assign load_sig_end = first_step && response_live && response_q.sig_end && !cfg_ate;
 
   // Decide whether the step may fire now
   always_comb begin
@@ -310,10 +325,13 @@ module blh_clk_ctrl
     end
   end
 
+  // Start a load that ends a signature only with a record slot reserved for
+  // its result, so compares run back to back and no result finds the queue full
   assign record_ok = !(first_step && seq_clk_record_block)
-      && !(step_sig_end && (seq_clk_record_block || sig_inflight_q));
+      && !(load_sig_end && !seq_clk_record_room);
   assign step_fire = time_ok && !seq_clk_hold && ate_ok && record_ok;
   assign clk_seq_record_stall = time_ok && !seq_clk_hold && ate_ok && !record_ok;
+  assign clk_seq_sig_reserve = step_fire && load_sig_end;
 
   assign head_pop = (first_step && step_fire) || (seq_clk_stop && head_valid);
   assign clk_decomp_in_pop = step_fire && cfg_ate && !source.flush;
@@ -475,17 +493,6 @@ module blh_clk_ctrl
     end
   end
 
-  // One signature end in flight, so its record never overtakes another
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sig_inflight_q <= 1'b0;
-    end else if (step_fire && step_sig_end) begin
-      sig_inflight_q <= 1'b1;
-    end else if (misr_clk_result_valid || (state_q == CLK_OFF)) begin
-      sig_inflight_q <= 1'b0;
-    end
-  end
-
   // Events of this cycle
   always_comb begin
     pulse_event = '0;
@@ -523,23 +530,48 @@ module blh_clk_ctrl
           pattern: response_q.pattern
       };
 
-  // Enable pipeline, the guard register being its last stage
-  blh_pipe #(
-      .STAGES(CTRL_DELAY),
-      .data_t(ctrl_event_t)
-  ) ctrl_pipe (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .pipe_in (ctrl_event),
-      .pipe_out(ctrl_q)
-  );
+  // Stop on an abort or a stop. Events already decided are cancelled, only
+  // the enable windows already open at the port run to their edge, and
+  // scan_en and tp_en keep the values the port shows.
+  assign kill = seq_clk_stop;
 
-  assign clk_seq_scan_en = ctrl_q.scan_en;
-  assign clk_seq_tp_en   = ctrl_q.tp_en;
+  // Enable pipeline, the guard register being its last stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned stage = 0; stage < CTRL_DELAY; stage++) begin
+        ctrl_stage_q[stage] <= '0;
+      end
+    end else if (kill) begin
+      for (int unsigned stage = 0; stage < CTRL_DELAY; stage++) begin
+        ctrl_stage_q[stage] <= '0;
+      end
+    end else begin
+      ctrl_stage_q[0] <= ctrl_event;
+      for (int unsigned stage = 1; stage < CTRL_DELAY; stage++) begin
+        ctrl_stage_q[stage] <= ctrl_stage_q[stage-1];
+      end
+    end
+  end
+
+  assign ctrl_q   = ctrl_stage_q[CTRL_DELAY-1];
+  assign ctrl_out = kill ? ctrl_sent_q : ctrl_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl_sent_q <= '0;
+    end else begin
+      ctrl_sent_q <= ctrl_out;
+    end
+  end
+
+  assign clk_seq_scan_en = ctrl_out.scan_en;
+  assign clk_seq_tp_en   = ctrl_out.tp_en;
 
   // Pulse ends, widened into windows of r cycles before each edge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pulse_q <= '0;
+    end else if (kill) begin
       pulse_q <= '0;
     end else begin
       pulse_q[1] <= pulse_event;
@@ -564,24 +596,56 @@ module blh_clk_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cg_en_q <= '0;
+    end else if (kill) begin
+      cg_en_q <= '0;
     end else begin
       cg_en_q <= cg_en_d;
     end
   end
 
-  assign clk_seq_cg_en = cg_en_q;
+  // Keep a window open at the port until the edge that ends it
+  always_comb begin
+    for (int unsigned domain = 0; domain < NUM_DOMAINS; domain++) begin
+      case (cfg_ratio[domain])
+        RATIO_1: port_edge[domain] = 1'b1;
+        RATIO_2: port_edge[domain] = !phase_q[0];
+        default: port_edge[domain] = (phase_q == 2'd0);
+      endcase
+    end
+  end
+
+  assign cg_keep = cg_sent_q & ~port_edge;
+  assign cg_out  = kill ? cg_keep : cg_en_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cg_sent_q <= '0;
+    end else begin
+      cg_sent_q <= cg_out;
+    end
+  end
+
+  assign clk_seq_cg_en = cg_out;
 
   // Step strobes to the pattern generator
-  blh_pipe #(
-      .STAGES(STEP_DELAY),
-      .data_t(step_event_t)
-  ) step_pipe (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .pipe_in (step_event),
-      .pipe_out(step_q)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned stage = 0; stage < STEP_DELAY; stage++) begin
+        step_stage_q[stage] <= '0;
+      end
+    end else if (kill) begin
+      for (int unsigned stage = 0; stage < STEP_DELAY; stage++) begin
+        step_stage_q[stage] <= '0;
+      end
+    end else begin
+      step_stage_q[0] <= step_event;
+      for (int unsigned stage = 1; stage < STEP_DELAY; stage++) begin
+        step_stage_q[stage] <= step_stage_q[stage-1];
+      end
+    end
+  end
 
+  assign step_q = step_stage_q[STEP_DELAY-1];
   assign clk_prpg_step = step_q.step;
   assign clk_prpg_flush = step_q.flush;
   assign clk_prpg_clear = step_q.clear;
@@ -592,16 +656,24 @@ module blh_clk_ctrl
   assign clk_prpg_inject = step_q.inject;
 
   // Sample strobes with the tag of the response being unloaded
-  blh_pipe #(
-      .STAGES(SAMPLE_DELAY),
-      .data_t(sample_event_t)
-  ) sample_pipe (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .pipe_in (sample_event),
-      .pipe_out(sample_q)
-  );
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned stage = 0; stage < SAMPLE_DELAY; stage++) begin
+        sample_stage_q[stage] <= '0;
+      end
+    end else if (kill) begin
+      for (int unsigned stage = 0; stage < SAMPLE_DELAY; stage++) begin
+        sample_stage_q[stage] <= '0;
+      end
+    end else begin
+      sample_stage_q[0] <= sample_event;
+      for (int unsigned stage = 1; stage < SAMPLE_DELAY; stage++) begin
+        sample_stage_q[stage] <= sample_stage_q[stage-1];
+      end
+    end
+  end
 
+  assign sample_q = sample_stage_q[SAMPLE_DELAY-1];
   assign clk_comp_sample = sample_q.sample;
   assign clk_comp_misr_en = sample_q.misr_en;
   assign clk_comp_sig_end = sample_q.sig_end;
@@ -611,9 +683,26 @@ module blh_clk_ctrl
   assign clk_comp_interval = sample_q.interval;
   assign clk_comp_pattern = sample_q.pattern;
 
+  // Give back the output room of ATE words cancelled in the pipeline
+  always_comb begin
+    cancel_count = '0;
+    if (kill) begin
+      for (int unsigned stage = 0; stage < SAMPLE_DELAY - 1; stage++) begin
+        cancel_count = cancel_count
+            + CANCEL_W'(sample_stage_q[stage].sample && sample_stage_q[stage].ate_out);
+      end
+    end
+  end
+
+  assign clk_decomp_out_cancel = cancel_count;
+
   // Occupancy of the pipelines for the status outputs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      step_busy_q <= '0;
+      sample_busy_q <= '0;
+      scan_en_busy_q <= '0;
+    end else if (kill) begin
       step_busy_q <= '0;
       sample_busy_q <= '0;
       scan_en_busy_q <= '0;
@@ -625,7 +714,8 @@ module blh_clk_ctrl
   end
 
   assign clk_seq_idle = (state_q == CLK_OFF) && (scan_en_busy_q == '0) && (pulse_q == '0)
-      && (cg_en_q == '0);
+      && (cg_en_q == '0) && (cg_out == '0);
+
   // Report stopped a cycle late, once the guard register has passed the last
   // enable of every window
   always_ff @(posedge clk or negedge rst_n) begin

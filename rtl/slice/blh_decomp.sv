@@ -19,6 +19,7 @@ module blh_decomp
     output logic                             decomp_clk_mask_ready,
     output logic                             decomp_clk_out_room,
     input  logic                             clk_decomp_out_take,
+    input  logic          [             2:0] clk_decomp_out_cancel,
     output logic          [  NUM_CHAINS-1:0] decomp_comp_mask,
     input  logic                             comp_decomp_mask_take
 );
@@ -174,12 +175,14 @@ module blh_decomp
   assign decomp_clk_mask_ready = mask_full_q;
   assign decomp_comp_mask = mask_shift_q;
 
-  // Output room, one credit per word the fabric can hold
+  // Output room, one credit per word the fabric can hold. Words cancelled by
+  // an abort before they reached the compactor give their room back.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_credits_q <= COUNT_W'(ATE_FIFO_DEPTH);
-    end else if (clk_decomp_out_take != down_ate_out_credit) begin
-      out_credits_q <= clk_decomp_out_take ? out_credits_q - 1'b1 : out_credits_q + 1'b1;
+    end else if (down_ate_out_credit || clk_decomp_out_take || (clk_decomp_out_cancel != '0)) begin
+      out_credits_q <= out_credits_q + COUNT_W'(down_ate_out_credit)
+          + COUNT_W'(clk_decomp_out_cancel) - COUNT_W'(clk_decomp_out_take);
     end
   end
 

@@ -20,7 +20,9 @@ module blh_misr
     output logic                    misr_seq_result_mismatch,
     output logic [  INTERVAL_W-1:0] misr_seq_result_interval,
     output logic [   PATTERN_W-1:0] misr_seq_result_pattern,
-    output logic [      MISR_W-1:0] misr_seq_result_signature
+    output logic [      MISR_W-1:0] misr_seq_result_signature,
+    output logic [      MISR_W-1:0] misr_seq_result_expected,
+    output logic                    misr_seq_golden_take
 );
 
   localparam int unsigned LANE_SPACING = MISR_W / NUM_CHANNELS;
@@ -40,6 +42,7 @@ module blh_misr
   logic [INTERVAL_W-1:0] result_interval_q3;
   logic [PATTERN_W-1:0] result_pattern_q3;
   logic [MISR_W-1:0] result_signature_q3;
+  logic [MISR_W-1:0] result_expected_q3;
 
   // Spread the lanes over the register
   always_comb begin
@@ -86,7 +89,10 @@ module blh_misr
     end
   end
 
-  // Stage 3: golden compare
+  // Stage 3: golden compare, taking the golden signature off the queue in
+  // the same cycle so that signatures may end in consecutive cycles
+  assign misr_seq_golden_take = signature_valid_q2 && !signature_rerun_q2;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       result_valid_q3 <= 1'b0;
@@ -95,6 +101,7 @@ module blh_misr
       result_interval_q3 <= '0;
       result_pattern_q3 <= '0;
       result_signature_q3 <= '0;
+      result_expected_q3 <= '0;
     end else begin
       result_valid_q3 <= signature_valid_q2;
       if (signature_valid_q2) begin
@@ -103,6 +110,7 @@ module blh_misr
         result_interval_q3 <= signature_interval_q2;
         result_pattern_q3 <= signature_pattern_q2;
         result_signature_q3 <= signature_q2;
+        result_expected_q3 <= seq_misr_golden;
       end
     end
   end
@@ -113,5 +121,6 @@ module blh_misr
   assign misr_seq_result_interval = result_interval_q3;
   assign misr_seq_result_pattern = result_pattern_q3;
   assign misr_seq_result_signature = result_signature_q3;
+  assign misr_seq_result_expected = result_expected_q3;
 
 endmodule

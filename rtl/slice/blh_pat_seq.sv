@@ -32,6 +32,7 @@ module blh_pat_seq
     output logic                               seq_clk_stop,
     output logic                               seq_clk_hold,
     output logic                               seq_clk_record_block,
+    output logic                               seq_clk_record_room,
     output logic                               seq_clk_cmd_valid,
     input  logic                               clk_seq_cmd_ready,
     output logic                               seq_clk_cmd_flush,
@@ -49,17 +50,22 @@ module blh_pat_seq
     input  logic                               clk_seq_stopped,
     input  logic                               clk_seq_drained,
     input  logic                               clk_seq_record_stall,
+    input  logic                               clk_seq_sig_reserve,
     input  logic                               misr_seq_result_valid,
     input  logic                               misr_seq_result_rerun,
     input  logic                               misr_seq_result_mismatch,
     input  logic              [INTERVAL_W-1:0] misr_seq_result_interval,
     input  logic              [ PATTERN_W-1:0] misr_seq_result_pattern,
     input  logic              [    MISR_W-1:0] misr_seq_result_signature,
+    input  logic              [    MISR_W-1:0] misr_seq_result_expected,
+    input  logic                               misr_seq_golden_take,
     output logic              [    MISR_W-1:0] seq_misr_golden
 );
 
-  localparam int unsigned GOLDEN_DEPTH = 4;
+  localparam int unsigned GOLDEN_DEPTH = 8;
   localparam int unsigned GOLDEN_COUNT_W = $clog2(GOLDEN_DEPTH + 1);
+  localparam int unsigned RECORD_DEPTH = 4;
+  localparam int unsigned RECORD_COUNT_W = $clog2(RECORD_DEPTH + 1);
   localparam int unsigned RESULT_W = PATTERN_W + 1;
   localparam int unsigned SETTLE_CYCLES = 4;
   localparam int unsigned SETTLE_W = 3;
@@ -126,8 +132,15 @@ module blh_pat_seq
   logic [SETTLE_W-1:0] settle_q;
   logic drained;
 
-  blh_fail_record_t record_q;
-  logic record_pending_q;
+  blh_fail_record_t record_push_data;
+  blh_fail_record_t record_head;
+  logic record_push_ready;
+  logic record_head_valid;
+  logic record_pop;
+  logic [RECORD_COUNT_W-1:0] record_count;
+  logic [RECORD_COUNT_W-1:0] record_reserved_q;
+  logic record_discard;
+  logic abort_now;
   logic record_credit_q;
   logic record_send;
   logic record_load;
@@ -386,8 +399,8 @@ module blh_pat_seq
 
   // Golden signatures in interval order
   assign golden_push = issue_fire && issue_first_q && !issue_flush_q && !cfg_ate && !rerun_pass;
-  assign golden_pop = golden_pop_valid && ((misr_seq_result_valid && !misr_seq_result_rerun)
-      || (state_q == PAT_IDLE) || (state_q == PAT_ABORT));
+  assign golden_pop = golden_pop_valid && (misr_seq_golden_take || (state_q == PAT_IDLE)
+      || (state_q == PAT_ABORT));
 
   blh_fifo #(
       .DEPTH (GOLDEN_DEPTH),
@@ -437,7 +450,7 @@ module blh_pat_seq
   end
 
   assign drained = (settle_q == SETTLE_W'(SETTLE_CYCLES)) && (results_q == results_expected)
-      && !record_pending_q && !misr_seq_result_valid;
+      && !record_head_valid && (record_reserved_q == '0) && !misr_seq_result_valid;
 
   // Rerun time limit from the grant
   always_ff @(posedge clk or negedge rst_n) begin
@@ -462,36 +475,65 @@ module blh_pat_seq
     end
   end
 
-  // Fail records, one credit
+  // Fail records. Every load that ends a signature reserves a queue slot for
+  // its result, so compares run back to back and no result is ever lost.
+  assign abort_now = abort_event && seq_clk_run;
+  assign record_discard = !seq_clk_run || seq_clk_stop;
   assign record_load = misr_seq_result_valid && (misr_seq_result_rerun
-      || misr_seq_result_mismatch) && !(state_q == PAT_ABORT) && !(state_q == PAT_STOP);
-  assign record_send = record_pending_q && record_credit_q;
-  assign record_stalled = record_pending_q && !record_credit_q && !rerun_pass
-      && (clk_seq_record_stall || (state_q == PAT_NORMAL_DRAIN));
-  assign record_drop = (record_stalled && (record_stall_q >= glb_cfg.log_stall_limit))
-      || (record_pending_q && !record_send && ((state_q == PAT_ABORT) || (state_q == PAT_STOP)));
+      || misr_seq_result_mismatch) && !record_discard;
+
+  always_comb begin
+    record_push_data = '0;
+    record_push_data.kind = misr_seq_result_rerun ? RECORD_PATTERN : RECORD_INTERVAL;
+    record_push_data.partition = PART_W'(PARTITION);
+    record_push_data.interval = misr_seq_result_interval;
+    record_push_data.pattern = misr_seq_result_rerun ? misr_seq_result_pattern : '0;
+    record_push_data.expected = misr_seq_result_rerun ? '0 : misr_seq_result_expected;
+    record_push_data.actual = misr_seq_result_signature;
+  end
+
+  blh_fifo #(
+      .DEPTH (RECORD_DEPTH),
+      .data_t(blh_fail_record_t)
+  ) record_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(record_load),
+      .push_ready(record_push_ready),
+      .push_data (record_push_data),
+      .pop_valid (record_head_valid),
+      .pop_ready (record_pop),
+      .pop_data  (record_head),
+      .count     (record_count)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      record_q <= '0;
-      record_pending_q <= 1'b0;
-    end else if (record_load) begin
-      record_pending_q <= 1'b1;
-      record_q.kind <= misr_seq_result_rerun ? RECORD_PATTERN : RECORD_INTERVAL;
-      record_q.partition <= PART_W'(PARTITION);
-      record_q.interval <= misr_seq_result_interval;
-      record_q.pattern <= misr_seq_result_rerun ? misr_seq_result_pattern : '0;
-      record_q.expected <= misr_seq_result_rerun ? '0 : seq_misr_golden;
-      record_q.actual <= misr_seq_result_signature;
-    end else if (record_send || record_drop) begin
-      record_pending_q <= 1'b0;
+      record_reserved_q <= '0;
+    end else if (record_discard) begin
+      record_reserved_q <= '0;
+    end else if (clk_seq_sig_reserve != misr_seq_result_valid) begin
+      record_reserved_q <= clk_seq_sig_reserve ? record_reserved_q + 1'b1
+          : record_reserved_q - 1'b1;
     end
   end
+
+  assign seq_clk_record_room = ((RECORD_COUNT_W + 1)'(record_count)
+      + (RECORD_COUNT_W + 1)'(record_reserved_q)) < (RECORD_COUNT_W + 1)'(RECORD_DEPTH);
+
+  // Send the head with the credit. In the normal pass a head without a
+  // credit stalls the next pattern boundary up to the stall limit, then it
+  // is dropped. Records left when a run stops or aborts are discarded.
+  assign record_send = record_head_valid && record_credit_q && !record_discard;
+  assign record_stalled = record_head_valid && !record_credit_q && !rerun_pass
+      && (clk_seq_record_stall || (state_q == PAT_NORMAL_DRAIN));
+  assign record_drop = record_stalled && (record_stall_q >= glb_cfg.log_stall_limit);
+  assign record_pop = record_send || record_drop || (record_head_valid && record_discard);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record_stall_q <= '0;
-    end else if (!record_pending_q || record_load) begin
+    end else if (!record_head_valid || record_pop) begin
       record_stall_q <= '0;
     end else if (record_stalled && record_stall_q != '1) begin
       record_stall_q <= record_stall_q + 1'b1;
@@ -508,13 +550,14 @@ module blh_pat_seq
     end
   end
 
-  assign pat_up_record = '{valid: record_send, record: record_q};
-  assign seq_clk_record_block = record_pending_q || misr_seq_result_valid;
+  assign pat_up_record = '{valid: record_send, record: record_head};
+  assign seq_clk_record_block = record_head_valid && !record_credit_q;
 
   // Engine controls and status
   assign seq_clk_run = (state_q == PAT_NORMAL) || (state_q == PAT_NORMAL_DRAIN)
       || (state_q == PAT_RERUN_REQ) || (state_q == PAT_RERUN) || (state_q == PAT_RERUN_DRAIN);
-  assign seq_clk_stop = (state_q == PAT_STOP) || (state_q == PAT_ABORT) || rerun_overflow;
+  assign seq_clk_stop = (state_q == PAT_STOP) || (state_q == PAT_ABORT) || rerun_overflow
+      || abort_now;
   assign seq_clk_hold = ctrl.hold;
   assign seq_unit_active = seq_clk_run;
   assign seq_decomp_active = seq_clk_run && cfg_ate;
@@ -530,10 +573,10 @@ module blh_pat_seq
   assign pat_status_stopped = clk_seq_stopped;
   assign pat_status_rerun_req = (state_q == PAT_RERUN_REQ);
   assign pat_status_rerun_active = rerun_pass;
-  assign pat_status_record_dropped = record_drop && record_stalled;
+  assign pat_status_record_dropped = record_drop;
   assign pat_status_ate_active = seq_decomp_active;
 
   assign unused_inputs = ^{ctrl.abort_budget, ctrl.recover, golden_count, glb_cfg.quiesce_timeout,
-                           glb_cfg.reset_timeout};
+                           glb_cfg.reset_timeout, record_push_ready};
 
 endmodule

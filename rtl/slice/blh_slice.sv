@@ -54,6 +54,7 @@ module blh_slice
   logic seq_clk_stop;
   logic seq_clk_hold;
   logic seq_clk_record_block;
+  logic seq_clk_record_room;
   logic seq_clk_cmd_valid;
   logic clk_seq_cmd_ready;
   logic seq_clk_cmd_flush;
@@ -71,6 +72,7 @@ module blh_slice
   logic clk_seq_stopped;
   logic clk_seq_drained;
   logic clk_seq_record_stall;
+  logic clk_seq_sig_reserve;
   logic clk_seq_scan_en;
   logic [NUM_TP-1:0] clk_seq_tp_en;
   logic [NUM_DOMAINS-1:0] clk_seq_cg_en;
@@ -81,6 +83,7 @@ module blh_slice
   logic decomp_clk_mask_ready;
   logic decomp_clk_out_room;
   logic clk_decomp_out_take;
+  logic [2:0] clk_decomp_out_cancel;
   logic decomp_up_ate_in_credit;
   logic [NUM_CHAINS-1:0] decomp_comp_mask;
   logic comp_decomp_mask_take;
@@ -118,6 +121,8 @@ module blh_slice
   logic [INTERVAL_W-1:0] misr_seq_result_interval;
   logic [PATTERN_W-1:0] misr_seq_result_pattern;
   logic [MISR_W-1:0] misr_seq_result_signature;
+  logic [MISR_W-1:0] misr_seq_result_expected;
+  logic misr_seq_golden_take;
   logic [MISR_W-1:0] seq_misr_golden;
 
   blh_prefetch_req_t pat_up_prefetch;
@@ -146,6 +151,7 @@ module blh_slice
       .clk             (clk),
       .rst_n           (rst_n),
       .guard_freeze    (guard_freeze),
+      .phase_ref       (phase_ref),
       .glb_cfg         (fabric_slice_glb_cfg),
       .ctrl            (fabric_slice_down.ctrl),
       .part_reset_done (part_reset_done),
@@ -211,6 +217,7 @@ module blh_slice
       .seq_clk_stop             (seq_clk_stop),
       .seq_clk_hold             (seq_clk_hold),
       .seq_clk_record_block     (seq_clk_record_block),
+      .seq_clk_record_room      (seq_clk_record_room),
       .seq_clk_cmd_valid        (seq_clk_cmd_valid),
       .clk_seq_cmd_ready        (clk_seq_cmd_ready),
       .seq_clk_cmd_flush        (seq_clk_cmd_flush),
@@ -228,12 +235,15 @@ module blh_slice
       .clk_seq_stopped          (clk_seq_stopped),
       .clk_seq_drained          (clk_seq_drained),
       .clk_seq_record_stall     (clk_seq_record_stall),
+      .clk_seq_sig_reserve      (clk_seq_sig_reserve),
       .misr_seq_result_valid    (misr_seq_result_valid),
       .misr_seq_result_rerun    (misr_seq_result_rerun),
       .misr_seq_result_mismatch (misr_seq_result_mismatch),
       .misr_seq_result_interval (misr_seq_result_interval),
       .misr_seq_result_pattern  (misr_seq_result_pattern),
       .misr_seq_result_signature(misr_seq_result_signature),
+      .misr_seq_result_expected (misr_seq_result_expected),
+      .misr_seq_golden_take     (misr_seq_golden_take),
       .seq_misr_golden          (seq_misr_golden)
   );
 
@@ -255,6 +265,7 @@ module blh_slice
       .seq_clk_stop          (seq_clk_stop),
       .seq_clk_hold          (seq_clk_hold),
       .seq_clk_record_block  (seq_clk_record_block),
+      .seq_clk_record_room   (seq_clk_record_room),
       .seq_clk_cmd_valid     (seq_clk_cmd_valid),
       .clk_seq_cmd_ready     (clk_seq_cmd_ready),
       .seq_clk_cmd_flush     (seq_clk_cmd_flush),
@@ -268,13 +279,13 @@ module blh_slice
       .seq_clk_cmd_sig_end   (seq_clk_cmd_sig_end),
       .seq_clk_cmd_rerun     (seq_clk_cmd_rerun),
       .seq_clk_cmd_pass_start(seq_clk_cmd_pass_start),
-      .misr_clk_result_valid (misr_seq_result_valid),
       .decomp_clk_in_valid   (decomp_clk_in_valid),
       .decomp_clk_in_data    (decomp_clk_in_data),
       .clk_decomp_in_pop     (clk_decomp_in_pop),
       .decomp_clk_mask_ready (decomp_clk_mask_ready),
       .decomp_clk_out_room   (decomp_clk_out_room),
       .clk_decomp_out_take   (clk_decomp_out_take),
+      .clk_decomp_out_cancel (clk_decomp_out_cancel),
       .clk_prpg_step         (clk_prpg_step),
       .clk_prpg_flush        (clk_prpg_flush),
       .clk_prpg_clear        (clk_prpg_clear),
@@ -297,7 +308,8 @@ module blh_slice
       .clk_seq_idle          (clk_seq_idle),
       .clk_seq_stopped       (clk_seq_stopped),
       .clk_seq_drained       (clk_seq_drained),
-      .clk_seq_record_stall  (clk_seq_record_stall)
+      .clk_seq_record_stall  (clk_seq_record_stall),
+      .clk_seq_sig_reserve   (clk_seq_sig_reserve)
   );
 
   // Pattern generator
@@ -336,6 +348,7 @@ module blh_slice
       .decomp_clk_mask_ready  (decomp_clk_mask_ready),
       .decomp_clk_out_room    (decomp_clk_out_room),
       .clk_decomp_out_take    (clk_decomp_out_take),
+      .clk_decomp_out_cancel  (clk_decomp_out_cancel),
       .decomp_comp_mask       (decomp_comp_mask),
       .comp_decomp_mask_take  (comp_decomp_mask_take)
   );
@@ -386,7 +399,9 @@ module blh_slice
       .misr_seq_result_mismatch (misr_seq_result_mismatch),
       .misr_seq_result_interval (misr_seq_result_interval),
       .misr_seq_result_pattern  (misr_seq_result_pattern),
-      .misr_seq_result_signature(misr_seq_result_signature)
+      .misr_seq_result_signature(misr_seq_result_signature),
+      .misr_seq_result_expected (misr_seq_result_expected),
+      .misr_seq_golden_take     (misr_seq_golden_take)
   );
 
   // Partition ports

@@ -52,8 +52,6 @@ module blh_clk_ctrl_tb;
   logic [NUM_DOMAINS-1:0] port_cg_en;
   logic [NUM_TP-1:0] port_tp_en;
   logic unused_outputs;
-  logic [3:0] sig_end_delay;
-  logic result_valid;
 
   // Recorded waveform
   logic trace_scan_en[MAX_CYCLES];
@@ -92,6 +90,7 @@ module blh_clk_ctrl_tb;
       .seq_clk_stop          (stop),
       .seq_clk_hold          (hold),
       .seq_clk_record_block  (1'b0),
+      .seq_clk_record_room   (1'b1),
       .seq_clk_cmd_valid     (cmd_valid),
       .clk_seq_cmd_ready     (cmd_ready),
       .seq_clk_cmd_flush     (cmd_flush),
@@ -105,13 +104,13 @@ module blh_clk_ctrl_tb;
       .seq_clk_cmd_sig_end   (cmd_sig_end),
       .seq_clk_cmd_rerun     (1'b0),
       .seq_clk_cmd_pass_start(cmd_pass_start),
-      .misr_clk_result_valid (result_valid),
       .decomp_clk_in_valid   (1'b0),
       .decomp_clk_in_data    ('0),
       .clk_decomp_in_pop     (),
       .decomp_clk_mask_ready (1'b1),
       .decomp_clk_out_room   (1'b1),
       .clk_decomp_out_take   (),
+      .clk_decomp_out_cancel (),
       .clk_prpg_step         (prpg_step),
       .clk_prpg_flush        (prpg_flush),
       .clk_prpg_clear        (),
@@ -134,15 +133,9 @@ module blh_clk_ctrl_tb;
       .clk_seq_idle          (idle),
       .clk_seq_stopped       (stopped),
       .clk_seq_drained       (drained),
-      .clk_seq_record_stall  (record_stall)
+      .clk_seq_record_stall  (record_stall),
+      .clk_seq_sig_reserve   ()
   );
-
-  // Signature results return four cycles after the last unload sample
-  always_ff @(posedge clk) begin
-    sig_end_delay <= {sig_end_delay[2:0], sample && sample_sig_end};
-  end
-
-  assign result_valid = sig_end_delay[3];
 
   // Partition guard output register
   always_ff @(posedge clk) begin
@@ -473,6 +466,67 @@ module blh_clk_ctrl_tb;
     end
   endtask
 
+  // Stop in mid-run: no window may open at the port after the stop, and a
+  // window open when it comes runs whole to its edge
+  task automatic run_stop_case(input string name, input int stop_after);
+    int stop_cycle;
+    int ratio;
+    bit whole;
+    patterns_per_interval = 2;
+    total_commands = 7;
+    pushed = 0;
+    cmd_valid = 1'b0;
+    hold = 1'b0;
+    stop = 1'b0;
+    run = 1'b0;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    cycle = 0;
+    for (int at = 0; at < MAX_CYCLES; at++) trace_cg[at] = '0;
+    repeat (5) @(negedge clk);
+    run = 1'b1;
+    repeat (stop_after) @(negedge clk);
+    stop = 1'b1;
+    stop_cycle = cycle;
+    repeat (24) @(negedge clk);
+    checks++;
+    if (!idle) fail($sformatf("%s: not idle 24 cycles after the stop", name));
+    run  = 1'b0;
+    stop = 1'b0;
+    repeat (8) @(negedge clk);
+    for (int at = stop_cycle + 1; at < cycle; at++) begin
+      for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
+        ratio = ratio_of(domain);
+        checks++;
+        if (trace_cg[at][domain] && (!trace_cg[at-1][domain] || is_edge(at - 1, ratio))) begin
+          fail($sformatf(
+               "%s: domain %0d window opens in cycle %0d after the stop in cycle %0d",
+               name,
+               domain,
+               at,
+               stop_cycle
+               ));
+        end
+        if (trace_cg[at-1][domain] && !trace_cg[at][domain] && !is_edge(at - 1, ratio)) begin
+          fail($sformatf(
+               "%s: domain %0d window cut in cycle %0d after the stop in cycle %0d",
+               name,
+               domain,
+               at,
+               stop_cycle
+               ));
+        end
+      end
+    end
+    whole = 1'b1;
+    for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
+      whole = whole && (trace_cg[cycle-1][domain] == 1'b0);
+    end
+    checks++;
+    if (!whole) fail($sformatf("%s: cg_en still high after the stop", name));
+  endtask
+
   task automatic set_domains(input int ratio_code, input int pulses, input bit default_stagger);
     for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
       cfg_ratio[domain]   = 2'(ratio_code);
@@ -551,6 +605,18 @@ module blh_clk_ctrl_tb;
     set_domains(1, 2, 1'b0);
     cfg_ratio[0] = RATIO_4;
     run_case("hold", 6, 2, 1'b1);
+
+    // Stop at every offset of a pattern with ratioed domains
+    cfg_divider_m1 = 3'd3;
+    cfg_dead_pre = 4'd1;
+    cfg_dead_post = 4'd1;
+    cfg_chain_len_m1 = LEN_W'(2);
+    set_domains(1, 2, 1'b1);
+    cfg_ratio[0] = RATIO_4;
+    cfg_ratio[NUM_DOMAINS-1] = RATIO_1;
+    for (int offset = 20; offset < 60; offset++) begin
+      run_stop_case($sformatf("stop%0d", offset), offset);
+    end
 
     $display("clk_ctrl: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 1000) begin

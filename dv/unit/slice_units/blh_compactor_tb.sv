@@ -94,7 +94,9 @@ module blh_compactor_tb;
       .misr_seq_result_mismatch (result_mismatch),
       .misr_seq_result_interval (result_interval),
       .misr_seq_result_pattern  (result_pattern),
-      .misr_seq_result_signature(result_signature)
+      .misr_seq_result_signature(result_signature),
+      .misr_seq_result_expected (),
+      .misr_seq_golden_take     ()
   );
 
   initial clk = 1'b0;

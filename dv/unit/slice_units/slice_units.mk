@@ -2,6 +2,7 @@
 
 SLICE_UNITS_BUILDS := small large
 SLICE_UNITS_TESTS := blh_prpg_tb blh_compactor_tb blh_clk_ctrl_tb blh_slice_smoke_tb \
+	blh_slice_stream_tb \
 	blh_slice_ate_tb
 SLICE_UNITS_SEED ?= 1
 SLICE_UNITS_OUT := build/slice_units

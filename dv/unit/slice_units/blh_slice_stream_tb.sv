@@ -1,0 +1,565 @@
+// Slice back-to-back signature testbench
+
+module blh_slice_stream_tb;
+  import blh_build_pkg::*;
+  import blh_pkg::*;
+
+  localparam int unsigned MAX_PATTERNS = 8;
+  localparam int unsigned TIMEOUT_CYCLES = 100000;
+  localparam int unsigned PART = 1;
+
+  logic clk;
+  logic rst_n;
+  logic phase_ref;
+  blh_snap_word_t snap_word;
+  blh_glb_cfg_t glb_cfg;
+  blh_slice_down_t down;
+  blh_slice_up_t up;
+  logic [NUM_CHAINS-1:0] scan_in;
+  logic [NUM_CHAINS-1:0] scan_out;
+  logic scan_en;
+  logic [NUM_TP-1:0] tp_en;
+  logic [NUM_DOMAINS-1:0] cg_en;
+  logic clamp;
+  logic reset_req;
+  logic reset_done;
+  logic quiesce_req;
+  logic quiesce_ack;
+
+  blh_run_cfg_t cfg;
+  blh_table_entry_t table_entries[MAX_INTERVALS];
+  logic [NUM_CHAINS-1:0] chain_pos[MAX_CHAIN_LEN];
+  logic [63:0] expected_signature[MAX_INTERVALS];
+  logic [63:0] expected_pattern_signature[MAX_INTERVALS][MAX_PATTERNS];
+  int patterns_of[MAX_INTERVALS];
+  int intervals;
+  int length;
+  int table_latency;
+  int credit_latency;
+  int abort_after;
+  bit bare;
+  blh_fail_record_t records[$];
+  int errors;
+  int checks;
+  int cycle;
+  logic [7:0] quiesce_delay;
+  logic [7:0] reset_delay;
+
+  // Port timing of the current run
+  bit scan_en_q;
+  int last_shift;
+  int last_capture;
+  int loads;
+  int shifts_in_load;
+  int boundary_checks;
+  int boundary_late;
+  int worst_late;
+  bit watch;
+
+  blh_slice #(
+      .PARTITION(PART)
+  ) dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .por_n                 (rst_n),
+      .guard_freeze          (1'b0),
+      .phase_ref             (phase_ref),
+      .fabric_slice_snap_word(snap_word),
+      .fabric_slice_glb_cfg  (glb_cfg),
+      .fabric_slice_down     (down),
+      .slice_fabric_up       (up),
+      .part_scan_in          (scan_in),
+      .part_scan_out         (scan_out),
+      .part_scan_en          (scan_en),
+      .part_tp_en            (tp_en),
+      .part_cg_en            (cg_en),
+      .part_clamp            (clamp),
+      .part_reset_req        (reset_req),
+      .part_reset_done       (reset_done),
+      .part_quiesce_req      (quiesce_req),
+      .part_quiesce_ack      (quiesce_ack)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+  always @(negedge clk) phase_ref <= (cycle % 4 == 0);
+
+  // Capture of every domain: each position takes its neighbour inverted
+  function automatic void capture_all(inout logic [NUM_CHAINS-1:0] pos[MAX_CHAIN_LEN]);
+    logic [NUM_CHAINS-1:0] next[MAX_CHAIN_LEN];
+    for (int j = 0; j < length; j++) begin
+      next[j] = ~pos[(j+1)%length] ^ NUM_CHAINS'(j * 5 + 1);
+    end
+    for (int j = 0; j < length; j++) pos[j] = next[j];
+  endfunction
+
+  // Scan partition with every domain at 1:1 and one capture pulse per domain
+  assign scan_out = chain_pos[0];
+
+  always @(posedge clk) begin
+    logic [NUM_CHAINS-1:0] next[MAX_CHAIN_LEN];
+    next = chain_pos;
+    if (cg_en == '1 && scan_en) begin
+      for (int j = 0; j < length - 1; j++) next[j] = next[j+1];
+      next[length-1] = scan_in;
+    end else if (cg_en[0] && !scan_en) begin
+      capture_all(next);
+    end
+    chain_pos <= next;
+  end
+
+  // Handshakes of the partition
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiesce_delay <= '0;
+      reset_delay <= '0;
+      quiesce_ack <= 1'b0;
+      reset_done <= 1'b0;
+    end else begin
+      quiesce_delay <= {quiesce_delay[6:0], quiesce_req};
+      reset_delay <= {reset_delay[6:0], reset_req};
+      quiesce_ack <= quiesce_delay[2];
+      reset_done <= reset_delay[4];
+    end
+  end
+
+  // Reference stimulus and response, from the interface specification
+  function automatic logic [63:0] spec_ring_step(input logic [63:0] state);
+    logic [63:0] next;
+    next = {state[62:0], state[63]};
+    next[9] = next[9] ^ state[3];
+    next[26] = next[26] ^ state[13];
+    next[29] = next[29] ^ state[13];
+    next[55] = next[55] ^ state[49];
+    return next;
+  endfunction
+
+  function automatic logic spec_phase_bit(input logic [63:0] hold, input int chain);
+    int block;
+    block = chain / 64;
+    return hold[chain%64] ^ hold[(chain+21+2*block)%64] ^ hold[(chain+43+5*block)%64];
+  endfunction
+
+  function automatic logic [NUM_CHAINS-1:0] spec_scan_in(input logic [63:0] hold,
+                                                         input logic weighted);
+    logic [NUM_CHAINS-1:0] result;
+    for (int chain = 0; chain < NUM_CHAINS; chain++) begin
+      logic p0;
+      logic p1;
+      logic p2;
+      p0 = spec_phase_bit(hold, chain);
+      p1 = spec_phase_bit(hold, (chain + 1) % NUM_CHAINS);
+      p2 = spec_phase_bit(hold, (chain + 2) % NUM_CHAINS);
+      result[chain] = p0;
+      if (weighted) begin
+        case (int'(cfg.weight[chain/8]))
+          1: result[chain] = p0 & p1;
+          2: result[chain] = p0 | p1;
+          3: result[chain] = p0 & p1 & p2;
+          4: result[chain] = p0 | p1 | p2;
+          default: result[chain] = p0;
+        endcase
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [NUM_CHANNELS-1:0] spec_compact(input logic [NUM_CHAINS-1:0] bits);
+    logic [NUM_CHANNELS-1:0] lanes;
+    lanes = '0;
+    for (int chain = 0; chain < NUM_CHAINS; chain++) begin
+      if (!cfg.chain_mask[chain]) begin
+        int a;
+        int g;
+        int pair_number;
+        int count;
+        int d1;
+        int d2;
+        a = chain % 8;
+        g = chain / 8;
+        pair_number = g % 21;
+        count = 0;
+        d1 = 0;
+        d2 = 0;
+        for (int first = 1; first <= 6; first++) begin
+          for (int second = first + 1; second <= 7; second++) begin
+            if (count == pair_number) begin
+              d1 = first;
+              d2 = second;
+            end
+            count++;
+          end
+        end
+        lanes[8*(g%(NUM_CHANNELS/8))+a] ^= bits[chain];
+        lanes[8*((g+1)%(NUM_CHANNELS/8))+(a+d1)%8] ^= bits[chain];
+        lanes[8*((g+2)%(NUM_CHANNELS/8))+(a+d2)%8] ^= bits[chain];
+      end
+    end
+    return lanes;
+  endfunction
+
+  function automatic logic [63:0] spec_misr(input logic [63:0] state,
+                                            input logic [NUM_CHANNELS-1:0] lanes);
+    logic [63:0] vector;
+    vector = '0;
+    for (int lane = 0; lane < NUM_CHANNELS; lane++) begin
+      vector[lane*64/NUM_CHANNELS] = lanes[lane];
+    end
+    return {state[62:0], 1'b0} ^ (state[63] ? 64'h1B : 64'h0) ^ vector;
+  endfunction
+
+  // Work out every interval and pattern signature of the run
+  task automatic build_expected();
+    logic [NUM_CHAINS-1:0] pos[MAX_CHAIN_LEN];
+    logic [NUM_CHAINS-1:0] loaded[MAX_CHAIN_LEN];
+    logic [NUM_CHAINS-1:0] response[MAX_CHAIN_LEN];
+    logic have_response;
+    int response_interval;
+    int response_pattern;
+    logic [63:0] misr;
+    logic [63:0] pattern_misr;
+    logic [63:0] ring;
+    logic [63:0] hold;
+    have_response = 1'b0;
+    response_interval = 0;
+    response_pattern = 0;
+    misr = '0;
+    for (int interval = 0; interval <= intervals; interval++) begin
+      int count;
+      count = (interval < intervals) ? patterns_of[interval] : 1;
+      if (interval < intervals) begin
+        ring = table_entries[interval].seed;
+        hold = ring;
+      end
+      for (int pattern = 0; pattern < count; pattern++) begin
+        pattern_misr = '0;
+        for (int j = 0; j < length; j++) begin
+          if (interval < intervals) begin
+            ring = spec_ring_step(ring);
+            hold = ring;
+            loaded[j] = spec_scan_in(hold, 1'b0);
+          end
+          if (have_response) begin
+            misr = spec_misr(misr, spec_compact(response[j]));
+            pattern_misr = spec_misr(pattern_misr, spec_compact(response[j]));
+          end
+        end
+        if (have_response) begin
+          expected_pattern_signature[response_interval][response_pattern] = pattern_misr;
+          if (response_pattern == patterns_of[response_interval] - 1) begin
+            expected_signature[response_interval] = misr;
+            misr = '0;
+          end
+        end
+        if (interval == intervals) break;
+        pos = loaded;
+        if (!bare) capture_all(pos);
+        response = pos;
+        have_response = 1'b1;
+        response_interval = interval;
+        response_pattern = pattern;
+      end
+    end
+  endtask
+
+  // Central side: table replies and record credits after fixed latencies
+  always @(posedge clk) begin
+    down.table_rsp.valid <= 1'b0;
+    down.ctrl.record_credit <= 1'b0;
+    down.ctrl.rerun_grant <= 1'b0;
+    if (up.prefetch.valid) begin
+      fork
+        begin
+          automatic int entry = int'(up.prefetch.entry);
+          repeat (table_latency) @(posedge clk);
+          down.table_rsp.valid <= 1'b1;
+          down.table_rsp.partition <= PART_W'(PART);
+          down.table_rsp.entry <= INTERVAL_W'(entry);
+          down.table_rsp.data <= table_entries[entry];
+        end
+      join_none
+    end
+    if (up.record.valid) begin
+      records.push_back(up.record.record);
+      fork
+        begin
+          repeat (credit_latency) @(posedge clk);
+          down.ctrl.record_credit <= 1'b1;
+        end
+      join_none
+    end
+    if (up.status.rerun_req && !up.status.rerun_active && !down.ctrl.rerun_grant) begin
+      down.ctrl.rerun_grant <= 1'b1;
+    end
+  end
+
+  // Check the first shift of every load of the normal pass against the
+  // capture timing: t0 + dead_pre + 1 + stagger of the last domain, then
+  // dead_post and one more cycle, with every domain at 1:1
+  always @(negedge clk) begin
+    if (watch && clamp) begin
+      if (scan_en && cg_en == '1) begin
+        if (shifts_in_load == 0 && loads > 0) begin
+          int expected;
+          expected = bare ? last_shift + 1 : last_shift + int'(cfg.dead_pre) + 1 + NUM_DOMAINS - 1
+              + int'(cfg.dead_post) + 1;
+          boundary_checks++;
+          if (cycle != expected) begin
+            boundary_late++;
+            if (cycle - expected > worst_late) worst_late = cycle - expected;
+          end
+        end
+        shifts_in_load++;
+        last_shift = cycle;
+        if (shifts_in_load == length) begin
+          shifts_in_load = 0;
+          loads++;
+        end
+      end
+    end
+  end
+
+  task automatic send_snapshot();
+    logic [RUN_CFG_WORDS*32-1:0] bits;
+    bits = '0;
+    bits[RUN_CFG_W-1:0] = cfg;
+    for (int word = 0; word < RUN_CFG_WORDS; word++) begin
+      @(negedge clk);
+      snap_word.valid = 1'b1;
+      snap_word.partition = PART_W'(PART);
+      snap_word.index = RUN_CFG_IDX_W'(word);
+      snap_word.data = bits[word*32+:32];
+    end
+    @(negedge clk);
+    snap_word.valid = 1'b0;
+  endtask
+
+  task automatic fail(input string text);
+    errors++;
+    if (errors < 20) $display("ERROR %s", text);
+  endtask
+
+  // Run one configuration; intervals in fail_mask carry a wrong golden
+  task automatic run_case(input string name, input int chain_length, input int divider,
+                          input int count, input int patterns, input bit diag,
+                          input logic [MAX_INTERVALS-1:0] fail_mask_in, input int allowed_late);
+    logic [MAX_INTERVALS-1:0] fail_mask;
+    int waited;
+    int expected_records;
+    int index;
+    blh_slice_done_t done;
+    fail_mask = fail_mask_in;
+    rst_n = 1'b0;
+    snap_word = '0;
+    down = '0;
+    records.delete();
+    length = chain_length;
+    intervals = count;
+    for (int j = 0; j < MAX_CHAIN_LEN; j++) chain_pos[j] = '0;
+    glb_cfg = '{
+        rerun_limit: 24'hFFFFFF,
+        log_stall_limit: 16'hFFFF,
+        reset_timeout: 16'hFFFF,
+        quiesce_timeout: 16'hFFFF
+    };
+    cfg = '0;
+    cfg.mode = MODE_BIST;
+    cfg.diag_en = diag;
+    cfg.num_intervals_m1 = INTERVAL_W'(count - 1);
+    cfg.divider_m1 = 3'(divider - 1);
+    cfg.chain_len_m1 = LEN_W'(chain_length - 1);
+    cfg.dead_pre = 4'd0;
+    cfg.dead_post = 4'd0;
+    for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
+      cfg.pulses[domain]  = bare ? 3'd0 : 3'd1;
+      cfg.stagger[domain] = 4'(domain);
+      cfg.ratio[domain]   = RATIO_1;
+    end
+    for (int interval = 0; interval < MAX_INTERVALS; interval++) begin
+      patterns_of[interval] = patterns;
+      table_entries[interval] = '0;
+      table_entries[interval].seed = {$urandom, $urandom | 32'h1};
+      table_entries[interval].ctrl.patterns_m1 = PATTERN_W'(patterns - 1);
+      table_entries[interval].ctrl.tp_en = NUM_TP'(interval);
+    end
+    build_expected();
+    expected_records = 0;
+    for (int interval = 0; interval < count; interval++) begin
+      table_entries[interval].golden = fail_mask[interval] ? ~expected_signature[interval]
+          : expected_signature[interval];
+      if (fail_mask[interval]) expected_records += diag ? 1 + patterns : 1;
+    end
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+    send_snapshot();
+    watch = 1'b1;
+    scan_en_q = 1'b0;
+    loads = 0;
+    shifts_in_load = 0;
+    boundary_checks = 0;
+    boundary_late = 0;
+    worst_late = 0;
+    @(negedge clk);
+    down.ctrl.start = 1'b1;
+    @(negedge clk);
+    down.ctrl.start = 1'b0;
+    waited = 0;
+    while (!up.status.done.valid && waited < TIMEOUT_CYCLES) begin
+      @(negedge clk);
+      waited++;
+      down.ctrl.abort_run = (abort_after != 0) && (waited == abort_after);
+    end
+    done  = up.status.done;
+    watch = 1'b0;
+    repeat (20) @(negedge clk);
+    $display(
+        "%s: L=%0d S=%0d, %0d intervals of %0d, done after %0d cycles, %0d of %0d boundaries late (worst %0d), %0d records",
+        name, chain_length, divider, count, patterns, waited, boundary_late, boundary_checks,
+        worst_late, records.size());
+
+    checks++;
+    if (waited >= TIMEOUT_CYCLES) fail($sformatf("%s: run never ended", name));
+
+    // An aborted run only has to end ABORTED with the records sent before
+    if (abort_after != 0) begin
+      checks++;
+      if (done.result != RESULT_ABORTED) fail($sformatf("%s: result %0d", name, done.result));
+      checks++;
+      if (records.size() > expected_records) fail($sformatf("%s: too many records", name));
+      return;
+    end
+    checks++;
+    fail_mask = fail_mask & MAX_INTERVALS'((1 << count) - 1);
+    if (done.result != ((fail_mask != '0) ? RESULT_FAIL : RESULT_PASS) ||
+        done.fail_bitmap != fail_mask) begin
+      fail($sformatf("%s: result %0d bitmap %h", name, done.result, done.fail_bitmap));
+    end
+    checks++;
+    if (allowed_late >= 0 && boundary_late > allowed_late) begin
+      fail($sformatf("%s: %0d load boundaries later than the capture timing", name, boundary_late));
+    end
+    checks++;
+    if (records.size() != expected_records) begin
+      fail($sformatf("%s: %0d records, expected %0d", name, records.size(), expected_records));
+    end
+
+    // Interval records first, in order, then the pattern records of each rerun
+    index = 0;
+    for (int interval = 0; interval < count && index < records.size(); interval++) begin
+      if (fail_mask[interval]) begin
+        checks++;
+        if (records[index].kind != RECORD_INTERVAL || records[index].interval != interval
+            || records[index].actual != expected_signature[interval]
+            || records[index].expected != table_entries[interval].golden
+            || records[index].partition != PART_W'(PART)) begin
+          fail($sformatf(
+               "%s: interval record %0d wrong (interval %0d actual %h, expected %h)",
+               name,
+               index,
+               records[index].interval,
+               records[index].actual,
+               expected_signature[interval]
+               ));
+        end
+        index++;
+      end
+    end
+    for (int interval = 0; interval < count && diag; interval++) begin
+      if (fail_mask[interval]) begin
+        for (int pattern = 0; pattern < patterns && index < records.size(); pattern++) begin
+          checks++;
+          if (records[index].kind != RECORD_PATTERN || records[index].interval != interval
+              || int'(records[index].pattern) != pattern
+              || records[index].actual != expected_pattern_signature[interval][pattern]) begin
+            fail($sformatf(
+                 "%s: pattern record %0d wrong (interval %0d pattern %0d)",
+                 name,
+                 index,
+                 records[index].interval,
+                 records[index].pattern
+                 ));
+          end
+          index++;
+        end
+      end
+    end
+    checks++;
+    if (scan_en || clamp || reset_req || quiesce_req || cg_en != '1) begin
+      fail($sformatf("%s: partition not back at mission values", name));
+    end
+  endtask
+
+  initial begin
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    watch = 1'b0;
+    credit_latency = 1;
+    abort_after = 0;
+    bare = 1'b0;
+
+    // One-pattern intervals with the table reply in the cycle after the
+    // request, so only the compare could hold a boundary
+    $display("slice stream: one-pattern intervals, quick table and credits");
+    table_latency = 0;
+    run_case("quick_L8_S2", 8, 2, 16, 1, 1'b0, 16'h0000, 0);
+    run_case("quick_L8_S2_fail", 8, 2, 16, 1, 1'b0, 16'h0101, 0);
+    run_case("quick_L4_S1", 4, 1, 16, 1, 1'b0, 16'h8001, 0);
+    run_case("quick_L2_S2", 2, 2, 16, 1, 1'b0, 16'h0000, 0);
+    run_case("quick_L1_S1", 1, 1, 16, 1, 1'b0, 16'h0000, 0);
+    run_case("quick_L1_S1_fail", 1, 1, 16, 1, 1'b0, 16'h0421, 0);
+    run_case("quick_L1_S8", 1, 8, 16, 1, 1'b0, 16'h0000, 0);
+
+    // No capture pulses and no dead time, so a pattern lasts its shifts and
+    // one cycle. The compare keeps up from four shifts at divider 1 and three
+    // at divider 2, and holds shorter loads by a few cycles.
+    bare = 1'b1;
+    run_case("bare_L4_S1", 4, 1, 16, 1, 1'b0, 16'h0810, 0);
+    run_case("bare_L3_S2", 3, 2, 16, 1, 1'b0, 16'h0000, 0);
+    run_case("bare_L3_S1", 3, 1, 16, 1, 1'b0, 16'h0000, -1);
+    run_case("bare_L2_S2", 2, 2, 16, 1, 1'b0, 16'h0000, -1);
+    run_case("bare_L1_S1", 1, 1, 16, 1, 1'b0, 16'h0000, -1);
+    run_case("bare_L1_S4", 1, 4, 16, 1, 1'b0, 16'h0000, -1);
+    bare = 1'b0;
+    table_latency = 1;
+
+    // Pattern boundaries inside intervals and back-to-back failing intervals
+    run_case("multi_L3_S1", 3, 1, 6, 4, 1'b0, 16'h003F, 0);
+
+    // Reruns with a pattern record after every unload. Only the first load
+    // of each rerun waits, for its grant, unless the credits come back slowly.
+    $display("slice stream: reruns with per-pattern records");
+    run_case("rerun_L4_S1", 4, 1, 4, 8, 1'b1, 16'h0006, 2);
+    run_case("rerun_L1_S1", 1, 1, 3, 8, 1'b1, 16'h0004, 1);
+    credit_latency = 12;
+    run_case("rerun_L2_S1_slow_credit", 2, 1, 3, 8, 1'b1, 16'h0003, -1);
+    credit_latency = 1;
+
+    // Abort with records queued behind a slow credit, then a run that must
+    // still find its credit
+    credit_latency = 40;
+    abort_after = 120;
+    run_case("abort_queued_records", 1, 1, 16, 1, 1'b0, 16'hFFFF, -1);
+    abort_after = 0;
+    credit_latency = 1;
+    run_case("after_abort", 2, 1, 8, 2, 1'b1, 16'h0081, -1);
+
+    // A slower table: only the prefetch may hold a boundary
+    table_latency = 6;
+    run_case("slow_table_L6_S2", 6, 2, 8, 1, 1'b0, 16'h0000, -1);
+
+    $display("slice stream: %0d checks, %0d errors", checks, errors);
+    if (errors == 0) begin
+      $display("PASS blh_slice_stream_tb");
+      $finish;
+    end else begin
+      $display("FAIL blh_slice_stream_tb");
+      $fatal(1);
+    end
+  end
+
+endmodule
