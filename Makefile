@@ -42,7 +42,7 @@ SEED ?= 1
 
 NUM_CORES ?= $(shell nproc)
 # Mutant rows run against the tests of units whose own tests pass
-MUTANT_TESTS ?= test-access-small,test-diag-small,test-fabric-small,test-part-seq-small
+MUTANT_TESTS ?= test-access-small,test-diag-small,test-fabric-small,test-part-seq-small,test-sched-small,test-slice SLICE_BUILDS=small
 
 
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
