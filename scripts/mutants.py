@@ -127,7 +127,8 @@ def run_one(row, work):
     ident, unit, path, line, _, operator, old, new, test = row
     copy = os.path.join(work, ident)
     shutil.rmtree(copy, ignore_errors=True)
-    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+    shutil.copytree(ROOT, copy, ignore=lambda folder, names: [
+        name for name in names if folder == ROOT and name in ("build", ".git")])
     target = os.path.join(copy, path)
     with open(target) as handle:
         lines = handle.readlines()

@@ -82,6 +82,7 @@ module blh_tb_partition
   int unsigned unload_count_q;
   logic [63:0] last_shift_q;
   logic fell_since_shift_q;
+  logic split_shift_q;
   logic captured_since_shift_q;
 
   assign len = (KIND == KIND_SAMPLE) ? SAMPLE_CHAIN_LEN :
@@ -296,6 +297,7 @@ module blh_tb_partition
       shift_count_q <= 0;
       unload_count_q <= 0;
       fell_since_shift_q <= 1'b0;
+      split_shift_q <= 1'b0;
       captured_since_shift_q <= 1'b0;
       last_shift_q <= '0;
       dump_valid <= 1'b0;
@@ -306,10 +308,15 @@ module blh_tb_partition
       dump_valid <= 1'b0;
       gap_valid  <= 1'b0;
 
-      // Check that every domain takes each shift pulse
-      if (shift_pulse && !(&edge_strobe)) begin
+      // Check that every domain takes each shift pulse. An abort lets an open
+      // ratioed window finish alone, so a split shift is an error only when
+      // any pulse follows it before reset_req rises.
+      if (reset_req) split_shift_q <= 1'b0;
+      else if (shift_pulse && !(&edge_strobe)) split_shift_q <= 1'b1;
+      if (split_shift_q && !reset_req && |edge_strobe) begin
         shell_errors <= shell_errors + 1;
-        $display("%t ERROR %s: shift pulse in domains %b only", $realtime, NAME, edge_strobe);
+        $display("%t ERROR %s: pulse in domains %b after a shift pulse that missed a domain",
+                 $realtime, NAME, edge_strobe);
       end
 
       // Follow each shift, loading and unloading. Whole arrays are built in

@@ -1,0 +1,111 @@
+# Top-level tests, run on both builds
+#
+# make test-top                         every test on both builds
+# make test-top TOP_TEST=bist_e2e       one test (or a list) on both builds
+# make test-top TOP_BUILDS=small        one build
+
+TOP_TESTS := bist_e2e bist_wrong_golden bist_x_source dr01_top overhead sample_kyupy ate_run \
+	tap_openocd invariants_random
+TOP_TEST ?= $(TOP_TESTS)
+TOP_BUILDS ?= small large
+TOP_SEED ?= 1
+TOP_OUT ?= build/top
+TOP_JOBS ?= 2
+TOP_TIMEOUT ?= 900
+TOP_PYTHON ?= python3
+TOP_OPT_FAST ?= -O1
+TOP_SAMPLE_RUN := dv/tests/cases/blh_sample_run.txt
+
+# Chain count and length of the sample core in each build
+top_chains = $(if $(filter large,$(1)),256,64)
+top_sample_length = $(if $(filter large,$(1)),2,8)
+
+# RTL sources and the sample core for partition 0
+top_rtl = -f rtl/blh_lbist_$(1).f
+top_sample = -GSAMPLE_CORE=1 $(filter-out %_pkg.sv,$(wildcard dv/models/sample/*.sv))
+top_sample_pkg = dv/models/sample/blh_tb_sample_pkg.sv
+
+TOP_RUNS := $(foreach build,$(TOP_BUILDS),$(foreach test,$(TOP_TEST),top-$(test)-$(build)))
+
+.PHONY: test-top $(addprefix top-sim-,$(TOP_BUILDS)) $(TOP_RUNS)
+
+# Build the testbench once per build
+$(addprefix top-sim-,$(TOP_BUILDS)): top-sim-%:
+	@echo "=== top testbench: build $*"
+	@mkdir -p $(TOP_OUT)/$*
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	  --timescale 1ps/1ps --x-assign unique --x-initial unique -j $(TOP_JOBS) \
+	  -MAKEFLAGS "OPT_FAST=$(TOP_OPT_FAST) OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+	  $(call top_rtl,$*) -f rtl/blh_chk.f $(call top_sample_pkg,$*) $(call top_sample,$*) \
+	  -f dv/tb/blh_tb_top.f --top-module blh_tb_top --Mdir $(TOP_OUT)/$*/obj -o sim \
+	  > $(TOP_OUT)/$*/build.log 2>&1 \
+	  || { tail -n 30 $(TOP_OUT)/$*/build.log; exit 1; }
+
+# Synthesize the sample core and let kyupy compute the captures of the run's loads
+$(TOP_OUT)/%/sample_expected.cap: $(TOP_SAMPLE_RUN) dv/flows/blh_expected_captures.py
+	@echo "=== sample core: netlist and expected captures, $* build"
+	@mkdir -p $(TOP_OUT)/$*
+	SAMPLE_NUM_CHAINS=$(call top_chains,$*) SAMPLE_CHAIN_LEN=$(call top_sample_length,$*) \
+	  SAMPLE_NETLIST=$(TOP_OUT)/$*/sample.v TMPDIR=/tmp \
+	  yosys -q -l $(TOP_OUT)/$*/sample_synth.log -c dv/flows/blh_sample_synth.tcl > /dev/null
+	$(TOP_PYTHON) dv/flows/blh_expected_captures.py $(TOP_SAMPLE_RUN) \
+	  --netlist $(TOP_OUT)/$*/sample.v --chains $(call top_chains,$*) \
+	  --length $(call top_sample_length,$*) --out $@ > $(TOP_OUT)/$*/sample_expected.log 2>&1 \
+	  || { tail -n 20 $(TOP_OUT)/$*/sample_expected.log; exit 1; }
+
+# Run one test; the verdict goes to <test>.result and the summary
+top-%: TOP_NAME = $(word 1,$(subst -, ,$*))
+top-%: TOP_BUILD = $(word 2,$(subst -, ,$*))
+$(TOP_RUNS): top-%:
+	@log=$(TOP_OUT)/$(TOP_BUILD)/$(TOP_NAME).log; \
+	result=$(TOP_OUT)/$(TOP_BUILD)/$(TOP_NAME).result; \
+	mkdir -p $(TOP_OUT)/$(TOP_BUILD)/$(TOP_NAME); \
+	echo "=== top $(TOP_NAME) ($(TOP_BUILD) build, seed $(TOP_SEED))"; \
+	status=0; \
+	if [[ $(TOP_NAME) == sample_kyupy ]]; then \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
+	    $(TOP_OUT)/$(TOP_BUILD)/sample_expected.cap > $$log.expected 2>&1 || status=1; \
+	  cat $$log.expected; \
+	fi; \
+	if [[ $$status -eq 0 ]]; then \
+	  timeout $(TOP_TIMEOUT) $(TOP_OUT)/$(TOP_BUILD)/obj/sim +TEST=$(TOP_NAME) \
+	    +OUT=$(TOP_OUT)/$(TOP_BUILD)/$(TOP_NAME) \
+	    +SAMPLE_EXPECTED=$(TOP_OUT)/$(TOP_BUILD)/sample_expected.cap \
+	    +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 +verilator+error+limit+1000 \
+	    > $$log 2>&1 || status=1; \
+	  grep -E '^(PASS|FAIL|OVERHEAD)|ERROR|%Error|openocd:' $$log | head -n 16; \
+	  grep -q '^PASS' $$log || status=1; \
+	  if grep -q '%Error' $$log; then echo "RTL assertion failures in $$log"; status=1; fi; \
+	fi; \
+	if [[ $$status -eq 0 && $(TOP_NAME) == sample_kyupy ]]; then \
+	  $(TOP_PYTHON) dv/flows/blh_kyupy_flow.py captures \
+	    $(TOP_OUT)/$(TOP_BUILD)/$(TOP_NAME)/sample_observed.cap \
+	    --netlist $(TOP_OUT)/$(TOP_BUILD)/sample.v > $$log.kyupy 2>&1 || status=1; \
+	  tail -n 2 $$log.kyupy; \
+	  $(TOP_PYTHON) dv/flows/blh_galois_check.py \
+	    --dump $(TOP_OUT)/$(TOP_BUILD)/$(TOP_NAME)/sample_signatures.sig > $$log.galois 2>&1 \
+	    || status=1; \
+	  tail -n 2 $$log.galois; \
+	fi; \
+	if [[ $$status -eq 0 ]]; then echo PASS > $$result; else echo FAIL > $$result; fi; \
+	echo "top $(TOP_NAME) ($(TOP_BUILD) build): $$(cat $$result)"
+
+# Build both builds, run every test and sum the verdicts
+test-top:
+	@rm -f $(foreach build,$(TOP_BUILDS),$(TOP_OUT)/$(build)/*.result)
+	@$(MAKE) --no-print-directory -k -f $(firstword $(MAKEFILE_LIST)) -j 2 TOP_JOBS=1 \
+	  $(addprefix top-sim-,$(TOP_BUILDS)) || true; \
+	$(MAKE) --no-print-directory -k -f $(firstword $(MAKEFILE_LIST)) -j 2 --output-sync=target $(TOP_RUNS) || true; \
+	passed=0; failed=0; failures=""; \
+	for build in $(TOP_BUILDS); do \
+	  for test in $(TOP_TEST); do \
+	    if [[ -f $(TOP_OUT)/$$build/$$test.result ]] && grep -q PASS $(TOP_OUT)/$$build/$$test.result; then \
+	      passed=$$((passed + 1)); \
+	    else \
+	      failed=$$((failed + 1)); failures="$$failures $$test:$$build"; \
+	    fi; \
+	  done; \
+	done; \
+	[[ -n "$$failures" ]] && echo "Failed:$$failures"; \
+	echo "top tests: $$passed passed, $$failed failed"; \
+	[[ $$failed -eq 0 ]]
