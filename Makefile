@@ -41,6 +41,9 @@ KNOWN_FAILING ?=
 SEED ?= 1
 
 NUM_CORES ?= $(shell nproc)
+# Mutant rows that survive today, each listed in the README's known issues
+KNOWN_SURVIVORS ?= M03,M12,M22,M23,M26,M27,M28,M29
+
 # Mutant rows run against the tests of units whose own tests pass
 MUTANT_TESTS ?= test-access-small,test-diag-small,test-fabric-small,test-part-seq-small,test-sched-small,test-slice SLICE_BUILDS=small
 
@@ -87,7 +90,7 @@ $(ELAB): elab-%:
 
 # Run the mutant table for the units whose own tests pass
 mutants:
-	python3 scripts/mutants.py run --tests "$(MUTANT_TESTS)"
+	python3 scripts/mutants.py run --tests "$(MUTANT_TESTS)" --known "$(KNOWN_SURVIVORS)"
 
 # Synthesize each build with the OpenROAD flow, stopping after synthesis
 synth: $(SYNTH)

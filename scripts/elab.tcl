@@ -1,8 +1,5 @@
 # Elaboration check of one build
-#
-# Reads the build's file list as synthesis sees it, with the ASAP7 RAM macros
-# as black boxes, and fails on any latch, combinational loop, undriven or
-# multiply driven net.
+
 set build $::env(BLH_BUILD)
 set file_list $::env(BLH_LIST)
 set top $::env(BLH_TOP)

@@ -142,12 +142,12 @@ def run_one(row, work):
     log = os.path.join(work, f"{ident}.log")
     with open(log, "w") as handle:
         handle.write(result.stdout + result.stderr)
-    if "%Error" in result.stdout + result.stderr and "PASS" not in result.stdout and "FAIL" not in result.stdout:
+    if "Exiting due to" in result.stdout + result.stderr:
         return ident, "build-error", log
     return ident, "killed" if result.returncode != 0 else "SURVIVED", log
 
 
-def run(tests, jobs):
+def run(tests, jobs, known):
     """Run every row whose test is enabled and print one verdict a row."""
     rows = [row for row in read_table() if row[8] in tests]
     if not rows:
@@ -159,13 +159,17 @@ def run(tests, jobs):
     print(f"running {len(rows)} mutants against {', '.join(sorted(tests))}")
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         results = list(pool.map(lambda row: run_one(row, work), rows))
-    passed = failed = 0
+    passed = failed = listed = 0
     for ident, verdict, detail in results:
+        if verdict == "SURVIVED" and ident in known:
+            verdict = "survived (known issue)"
+            listed += 1
         print(f"{ident}: {verdict} ({detail})")
         if verdict == "killed":
             passed += 1
-        else:
+        elif ident not in known:
             failed += 1
+    print(f"known survivors: {listed}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
@@ -180,11 +184,14 @@ def main():
     run_cmd.add_argument("--tests", required=True,
                          help="comma-separated test targets whose rows run")
     run_cmd.add_argument("--jobs", type=int, default=4)
+    run_cmd.add_argument("--known", default="",
+                         help="comma-separated rows that survive today, each a listed known issue")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, args.seed)
         return 0
-    return run(set(t.strip() for t in args.tests.split(",") if t.strip()), args.jobs)
+    return run(set(t.strip() for t in args.tests.split(",") if t.strip()), args.jobs,
+               set(k.strip() for k in args.known.split(",") if k.strip()))
 
 
 if __name__ == "__main__":

@@ -1,11 +1,6 @@
 #!/usr/bin/env bash
 # Test runner
-#
-# Each argument names a testbench module, optionally with a build suffix
-# (blh_fifo_tb or blh_fifo_tb:large, small by default). The testbench is the
-# file <name>.sv under dv/. A file <name>.f beside it, if present, replaces it
-# as the list of testbench sources and options. A test passes when its
-# simulation exits with status 0 and prints a line starting with "PASS".
+
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)

@@ -1,6 +1,4 @@
 # OpenROAD flow configuration for ASAP7
-#
-# Set BLH_BUILD to large or small (the default) to pick the build.
 
 export BLH_BUILD ?= small
 BLH_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))

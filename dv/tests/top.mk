@@ -1,8 +1,4 @@
 # Top-level tests, run on both builds
-#
-# make test-top                         every test on both builds
-# make test-top TOP_TEST=bist_e2e       one test (or a list) on both builds
-# make test-top TOP_BUILDS=small        one build
 
 TOP_TESTS := bist_e2e bist_wrong_golden bist_x_source dr01_top overhead sample_kyupy ate_run \
 	tap_openocd invariants_random
