@@ -80,13 +80,8 @@ def mutate(text):
 def draw(count, seed):
     """Draw lines with shuf, half in control logic, and append rows to the table."""
     rows = candidate_lines()
-    existing = set()
-    if os.path.exists(TABLE):
-        with open(TABLE) as handle:
-            for line in handle:
-                if not line.startswith("#") and line.strip():
-                    fields = line.rstrip("\n").split("\t")
-                    existing.add((fields[2], fields[3]))
+    table = read_table() if os.path.exists(TABLE) else []
+    existing = {(fields[2], fields[3]) for fields in table}
     pools = {True: [], False: []}
     for index, row in enumerate(rows):
         if (row[1], str(row[2])) not in existing:
@@ -100,7 +95,8 @@ def draw(count, seed):
         picked += [int(i) for i in shuffled[:want]]
     new_table = not os.path.exists(TABLE)
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
-    number = len(existing)
+    # Number after the highest id, since rows that did not build leave gaps
+    number = max((int(fields[0][1:]) for fields in table), default=0)
     with open(TABLE, "a") as handle:
         if new_table:
             handle.write("# Deliberate test bugs. Each row is applied to a copy of the repository, never to the product.\n")
