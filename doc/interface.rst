@@ -82,8 +82,9 @@ After release, the partition sequencer of every out-of-service partition
 starts in recovery. Recovery never raises a request whose acknowledge is
 high. It resumes from the frozen values and completes the exit of a normal
 run: ``scan_en`` and ``tp_en`` low, ``reset_req`` high (once ``reset_done``
-is low), ``cg_en`` all ones, wait for ``reset_done`` high, ``reset_req`` low,
-wait for ``reset_done`` low, ``clamp`` low, ``quiesce_req`` low, wait for
+is low, and no earlier than 4 cycles after ``scan_en`` falls), ``cg_en`` all
+ones, wait for ``reset_done`` high, ``reset_req`` low, wait for
+``reset_done`` low, ``clamp`` low, ``quiesce_req`` low, wait for
 ``quiesce_ack`` low. Every wait has its timeout (see `Timeouts`_). Recovery
 ends with ``sm_done`` and result RECOVERED and a fault report, because the
 run it ended has no requester left. A partition whose faulted flag was set
@@ -247,7 +248,10 @@ except while it is held and stopped.
 Shift and capture timing
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-All timing below is at the partition ports. The divider ``S`` (1 to 8) sets
+All timing below is at the scan cells, which see ``part_scan_en`` through
+the partition's scan-enable pipeline (see `Scan-enable pipeline`_), and at
+the ports for every other signal. With a depth of 0 the two are the same. The
+divider ``S`` (1 to 8) sets
 one shift pulse every ``S`` cycles. ``S`` must be a multiple of the largest
 ratio among the partition's domains. During shift, every domain takes a pulse
 at every shift pulse, and every shift pulse cycle ends at a rising edge of
@@ -287,6 +291,39 @@ boundaries add no cycles when the next table entry has arrived and ``3 * (L -
 shift pulse of a load to the first of the next. Every setting with the
 default stagger meets this. Shorter loads lose at most two cycles at a
 boundary.
+
+Scan-enable pipeline
+~~~~~~~~~~~~~~~~~~~~
+
+A large partition spreads its scan enable to the scan cells through 0 to 3
+flop stages on the free-running ``clk``, placed inside the partition. The
+depth ``N`` is ``TIMING.se_depth`` of that partition, snapshotted with the
+rest of the run configuration. The scan cells then see ``part_scan_en`` of
+cycle ``t - N`` in cycle ``t``. The block issues every ``scan_en`` change
+``N`` cycles early, so the capture-window timing above holds at the scan
+cells and the per-pattern overhead is the same at every depth. ``cg_en``,
+``tp_en``, ``scan_in`` and ``scan_out`` are not delayed.
+
+Wherever ``scan_en`` changes outside a capture window, the sequencer waits
+for the pipeline:
+
+* At scan entry the first shift pulse falls no earlier than the first cycle
+  in which the scan cells see 1.
+* At the exit of a run, on an abort and in recovery, ``reset_req`` rises no
+  earlier than ``N + 1`` cycles after ``part_scan_en`` falls, so the scan
+  cells see 0 before any domain clock is restored. The 64-cycle abort bound
+  holds at every depth.
+* The depth is lost with a warm reset, so recovery, and an abort during
+  recovery, wait as for depth 3.
+
+The pipeline flops are reset with the partition. Because ``por_n`` also
+resets every partition, they hold 0 after a power-on reset. During a warm
+reset the port holds its frozen ``scan_en``, the pipeline settles to that
+value within ``N`` cycles, and every ``cg_en`` of an out-of-service partition
+is 0 throughout, so no domain takes an edge on a moving scan enable.
+
+The invariants on mission values hold both at the ports and at the scan
+cells.
 
 Pattern generation
 ------------------
@@ -751,7 +788,8 @@ Offset  Name             Type Fields
 00h     RUN_CTRL         C    [0] mode (0 BIST, 1 ATE), [1] diag_en,
                               [2] diag_first_only, [7:4] intervals − 1,
                               [10:8] divider − 1, [22:16] chain length − 1
-04h     TIMING           C    [3:0] dead_pre, [7:4] dead_post, reset 11h
+04h     TIMING           C    [3:0] dead_pre, [7:4] dead_post,
+                              [9:8] se_depth, reset 11h
 08h     CAPTURE          C    [3d+2:3d] pulses of domain d, reset 1 each
 0Ch     STAGGER          C    [4d+3:4d] offset of domain d, reset d
 10h     RATIO            C    [2d+1:2d] domain d: 0 1:1, 1 1:2, 2 1:4

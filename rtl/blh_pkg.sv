@@ -34,6 +34,8 @@ package blh_pkg;
   localparam int unsigned DATA_W = 32;
   localparam int unsigned ATE_FIFO_DEPTH = 8;
   localparam int unsigned LOG_DEPTH = 16;
+  localparam int unsigned SE_DEPTH_W = 2;
+  localparam int unsigned SE_DEPTH_MAX = 3;
 
   // Ring generator: ring shift plus four feedback taps
   localparam int unsigned RING_TAPS = 4;
@@ -128,6 +130,7 @@ package blh_pkg;
     logic [NUM_DOMAINS-1:0][1:0] ratio;
     logic [NUM_DOMAINS-1:0][3:0] stagger;
     logic [NUM_DOMAINS-1:0][2:0] pulses;
+    logic [SE_DEPTH_W-1:0] se_depth;
     logic [3:0] dead_post;
     logic [3:0] dead_pre;
     logic [LEN_W-1:0] chain_len_m1;
