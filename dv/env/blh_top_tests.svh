@@ -65,7 +65,16 @@ class blh_top_tests;
       "ate_run": ate_run();
       "tap_openocd": tap_openocd();
       "invariants_random": invariants_random();
-      default: blh_top_log::error($sformatf("no test named %s", name));
+      default: begin
+        bit handled = 0;
+        if (!handled) dispatch_depth(handled);
+        if (!handled) dispatch_ate(handled);
+        if (!handled) dispatch_diag(handled);
+        if (!handled) dispatch_random(handled);
+        if (!handled) dispatch_reset(handled);
+        if (!handled) dispatch_tap(handled);
+        if (!handled) blh_top_log::error($sformatf("no test named %s", name));
+      end
     endcase
   endtask
 
@@ -284,4 +293,10 @@ class blh_top_tests;
   endtask
 
   `include "blh_top_tests_ext.svh"
+  `include "blh_top_tests_depth.svh"
+  `include "blh_top_tests_ate.svh"
+  `include "blh_top_tests_diag.svh"
+  `include "blh_top_tests_random.svh"
+  `include "blh_top_tests_reset.svh"
+  `include "blh_top_tests_tap.svh"
 endclass

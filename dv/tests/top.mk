@@ -1,7 +1,14 @@
 # Top-level tests, run on both builds
 
+TOP_TESTS_DEPTH :=
+TOP_TESTS_ATE :=
+TOP_TESTS_DIAG :=
+TOP_TESTS_RANDOM :=
+TOP_TESTS_RESET :=
+TOP_TESTS_TAP :=
 TOP_TESTS := bist_e2e bist_wrong_golden bist_x_source dr01_top overhead sample_kyupy ate_run \
-	tap_openocd invariants_random
+	tap_openocd invariants_random $(TOP_TESTS_DEPTH) $(TOP_TESTS_ATE) $(TOP_TESTS_DIAG) \
+	$(TOP_TESTS_RANDOM) $(TOP_TESTS_RESET) $(TOP_TESTS_TAP)
 TOP_TEST ?= $(TOP_TESTS)
 TOP_BUILDS ?= small large
 TOP_SEED ?= 1

@@ -2,7 +2,7 @@
 
 ACCESS_BUILDS := large small
 ACCESS_SEED ?= 1
-ACCESS_OUT := build/access
+ACCESS_OUT ?= build/access
 
 .PHONY: test-access $(addprefix test-access-,$(ACCESS_BUILDS))
 

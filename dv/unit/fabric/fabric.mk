@@ -2,7 +2,7 @@
 
 FABRIC_BUILDS := small large
 FABRIC_SEED ?= 1
-FABRIC_OUT := build/fabric
+FABRIC_OUT ?= build/fabric
 
 FABRIC_SRC = rtl/blh_pkg.sv \
 	rtl/common/blh_pipe.sv \

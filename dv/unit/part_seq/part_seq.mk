@@ -2,7 +2,7 @@
 
 PART_SEQ_BUILDS := small large
 PART_SEQ_SEED ?= 1
-PART_SEQ_OUT := build/part_seq
+PART_SEQ_OUT ?= build/part_seq
 
 PART_SEQ_SRC = rtl/blh_pkg.sv \
 	rtl/common/blh_sync.sv \

@@ -5,7 +5,7 @@ SLICE_UNITS_TESTS := blh_prpg_tb blh_compactor_tb blh_clk_ctrl_tb blh_slice_smok
 	blh_slice_stream_tb \
 	blh_slice_ate_tb
 SLICE_UNITS_SEED ?= 1
-SLICE_UNITS_OUT := build/slice_units
+SLICE_UNITS_OUT ?= build/slice_units
 
 SLICE_UNITS_SRC = rtl/blh_pkg.sv \
 	rtl/common/blh_sync.sv \
