@@ -62,6 +62,10 @@ class blh_run_config;
   localparam int unsigned DOMAINS = blh_build_pkg::NUM_DOMAINS;
   localparam int unsigned WEIGHT_GROUPS = CHAINS / 8;
 
+  // Depth given to every new configuration, so a test can run an existing
+  // flow at another depth
+  static int unsigned default_se_depth = 0;
+
   bit ate_mode;
   bit diag_en;
   bit diag_first_only;
@@ -70,6 +74,7 @@ class blh_run_config;
   int unsigned chain_length = 1;
   int unsigned dead_pre = 1;
   int unsigned dead_post = 1;
+  int unsigned se_depth;
   int unsigned pulses[DOMAINS];
   int unsigned stagger[DOMAINS];
   int unsigned ratio_code[DOMAINS];
@@ -88,6 +93,7 @@ class blh_run_config;
     end
     foreach (weight[g]) weight[g] = 0;
     chain_mask = '0;
+    se_depth   = default_se_depth;
   endfunction
 
   // Domain ratio from its code, 0 for the illegal code 3
@@ -166,6 +172,7 @@ class blh_run_config;
       'h04: begin
         word[3:0] = 4'(dead_pre);
         word[7:4] = 4'(dead_post);
+        word[9:8] = 2'(se_depth);
       end
       'h08: for (int unsigned d = 0; d < DOMAINS; d++) word[3*d+:3] = 3'(pulses[d]);
       'h0C: for (int unsigned d = 0; d < DOMAINS; d++) word[4*d+:4] = 4'(stagger[d]);
@@ -198,6 +205,7 @@ class blh_run_config;
     copy.chain_length = chain_length;
     copy.dead_pre = dead_pre;
     copy.dead_post = dead_post;
+    copy.se_depth = se_depth;
     copy.pulses = pulses;
     copy.stagger = stagger;
     copy.ratio_code = ratio_code;

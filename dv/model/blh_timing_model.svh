@@ -1,13 +1,18 @@
 // Shift and capture timing
 
-// Capture window timing, in clk cycles counted from t0, the cycle of the last
-// shift pulse of a load. A 1:r domain has a rising edge at the end of every
-// cycle t with t mod r = 0, because t0 ends at an edge of every domain.
+// Capture window timing at the scan cells, in clk cycles counted from t0,
+// the cycle of the last shift pulse of a load. A 1:r domain has a rising edge
+// at the end of every cycle t with t mod r = 0, because t0 ends at an edge of
+// every domain. The port's scan_en leads the cells' by se_depth cycles, so
+// its changes can fall before t0.
 class blh_timing_model;
+  localparam int unsigned LARGEST_SE_DEPTH = 3;
+
   int unsigned domains;
   int unsigned divider = 2;
   int unsigned dead_pre = 1;
   int unsigned dead_post = 1;
+  int unsigned se_depth = 0;
   int unsigned pulses[];
   int unsigned stagger[];
   int unsigned ratio[];
@@ -30,6 +35,7 @@ class blh_timing_model;
     divider   = cfg.divider;
     dead_pre  = cfg.dead_pre;
     dead_post = cfg.dead_post;
+    se_depth  = cfg.se_depth;
     for (int unsigned d = 0; d < domains; d++) begin
       pulses[d]  = cfg.pulses[d];
       stagger[d] = cfg.stagger[d];
@@ -80,5 +86,29 @@ class blh_timing_model;
   // Per-pattern overhead beyond the shift cycles
   function int overhead();
     return int'(next_shift()) - int'(divider);
+  endfunction
+
+  // First cycle of scan_en = 0 at the scan cells and at the port
+  function int cell_fall();
+    return 1;
+  endfunction
+
+  function int port_fall();
+    return cell_fall() - int'(se_depth);
+  endfunction
+
+  // First cycle of scan_en = 1 after the window, at the scan cells and at the port
+  function int cell_rise();
+    return int'(last_capture()) + 1;
+  endfunction
+
+  function int port_rise();
+    return cell_rise() - int'(se_depth);
+  endfunction
+
+  // Fewest cycles from the port's scan_en fall to the reset_req rise at an
+  // exit; recovery has lost the depth and waits as for the largest
+  function int unsigned exit_wait(bit recovery = 0);
+    return (recovery ? LARGEST_SE_DEPTH : se_depth) + 1;
   endfunction
 endclass

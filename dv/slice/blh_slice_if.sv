@@ -41,6 +41,7 @@ interface blh_slice_if
   logic in_service;
   logic quiesced;
   logic domain_reset;
+  logic cell_scan_en;
   logic shift_pulse;
   logic capture_edge;
   logic [31:0] window;

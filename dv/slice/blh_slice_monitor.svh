@@ -25,6 +25,7 @@ class blh_slice_monitor;
   longint clamp_rise;
   longint clamp_fall;
   longint scan_rise;
+  longint scan_fall;
   longint reset_rise;
   longint reset_fall;
   longint done_rise;
@@ -36,6 +37,12 @@ class blh_slice_monitor;
   int unsigned shifts;
   int unsigned captures;
   int unsigned windows;
+
+  // Exit seen at the scan cells: cycles from the port's scan_en fall to the
+  // reset_req rise, and the scan cells' scan_en in the cycle before that rise
+  longint exit_gap;
+  logic cells_before_reset;
+  logic last_cell_scan_en;
 
   // Abort measurement. A pulse whose window starts this many cycles after the
   // abort reached the slice counts as a new pulse.
@@ -86,7 +93,10 @@ class blh_slice_monitor;
     clamp_rise = -1;
     clamp_fall = -1;
     scan_rise = -1;
+    scan_fall = -1;
     reset_rise = -1;
+    exit_gap = -1;
+    cells_before_reset = 1'b0;
     reset_fall = -1;
     done_rise = -1;
     done_fall = -1;
@@ -160,7 +170,12 @@ class blh_slice_monitor;
     if (ctrl.clamp && !last_ctrl.clamp) clamp_rise = now;
     if (!ctrl.clamp && last_ctrl.clamp) clamp_fall = now;
     if (ctrl.scan_en && !last_ctrl.scan_en && scan_rise < 0) scan_rise = now;
-    if (ctrl.reset_req && !last_ctrl.reset_req) reset_rise = now;
+    if (!ctrl.scan_en && last_ctrl.scan_en) scan_fall = now;
+    if (ctrl.reset_req && !last_ctrl.reset_req) begin
+      reset_rise = now;
+      exit_gap = (scan_fall >= 0) ? now - scan_fall : -1;
+      cells_before_reset = last_cell_scan_en;
+    end
     if (!ctrl.reset_req && last_ctrl.reset_req) reset_fall = now;
     if (vif.reset_done && !last_reset_done) done_rise = now;
     if (!vif.reset_done && last_reset_done) done_fall = now;
@@ -221,6 +236,7 @@ class blh_slice_monitor;
 
     last_ctrl = ctrl;
     last_reset_done = vif.reset_done;
+    last_cell_scan_en = vif.cell_scan_en;
     last_ack = vif.quiesce_ack;
     last_guard_freeze = vif.guard_freeze;
   endfunction

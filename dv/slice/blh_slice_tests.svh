@@ -29,12 +29,15 @@ class blh_slice_tests;
   int unsigned abort_bound;
   int unsigned abort_worst;
   string abort_worst_point;
+  // Scan-enable pipeline depth of the runs that abort and reset tests start
+  int unsigned point_se_depth;
 
   function new(blh_slice_env env);
     this.env = env;
     vif = env.vif;
     abort_bound = 64 - (3 + 2 * FABRIC_STAGES);
     abort_worst = 0;
+    point_se_depth = 0;
   endfunction
 
   static function string build_name();
@@ -74,6 +77,11 @@ class blh_slice_tests;
       "ate_run": ate_run();
       "x_source": x_source();
       "hold_boundary": hold_boundary();
+      "depth_bist": depth_bist();
+      "depth_overhead": depth_overhead();
+      "depth_abort": depth_abort();
+      "depth_warm_reset": depth_warm_reset();
+      "depth_por": depth_por();
       default: known = 0;
     endcase
   endtask
@@ -368,6 +376,7 @@ class blh_slice_tests;
 
     run = env.new_run(name, 2, 2, 4);
     run.cfg.pulses[0] = 2;
+    run.cfg.se_depth = point_se_depth;
     if (point == AT_LAUNCH) begin
       run.cfg.ratio_code[0] = 2;
       run.cfg.divider = 4;
@@ -1181,4 +1190,237 @@ class blh_slice_tests;
     run.compute();
     return run;
   endfunction
+  // ---------------------------------------------------------------------------
+  // Scan-enable pipeline in the partition
+  // ---------------------------------------------------------------------------
+
+  // Check the last exit at the scan cells against the wait its depth needs
+  function void check_exit(string name, int unsigned depth);
+    blh_slice_monitor monitor;
+    monitor = env.monitor;
+    if (monitor.reset_rise < 0) begin
+      blh_slice_log::error($sformatf("%s: reset_req never rose", name));
+      return;
+    end
+    if (monitor.cells_before_reset) begin
+      blh_slice_log::error($sformatf("%s: scan cells saw scan_en 1 as reset_req rose", name));
+    end
+    if (monitor.exit_gap >= 0 && monitor.exit_gap < longint'(depth + 1)) begin
+      blh_slice_log::error($sformatf(
+                           "%s: reset_req rose %0d cycles after scan_en fell, depth %0d needs %0d",
+                           name,
+                           monitor.exit_gap,
+                           depth,
+                           depth + 1
+                           ));
+    end
+    blh_slice_log::info($sformatf(
+                        "%s: reset_req %0d cycles after scan_en fell at the port (depth %0d)",
+                        name,
+                        monitor.exit_gap,
+                        depth
+                        ));
+  endfunction
+
+  task depth_bist();
+    for (int unsigned depth = 0; depth <= 3; depth++) begin
+      blh_slice_run run;
+
+      // Run several intervals with random timing
+      run = env.new_run($sformatf("depth_%0d_bist", depth), 3, 1, 6);
+      run.random_table(3, 1, 4);
+      random_timing(run.cfg);
+      run.cfg.se_depth = depth;
+      run.compute();
+      env.run_and_check(run);
+      check_exit(run.name, depth);
+
+      // Mix the ratios, with exact pulse spacing
+      run = env.new_run($sformatf("depth_%0d_ratios", depth), 1, 3, 5);
+      for (int unsigned d = 0; d < NUM_DOMAINS; d++) run.cfg.ratio_code[d] = (d + depth) % 3;
+      random_timing(run.cfg);
+      run.cfg.divider  = legal_divider(run.cfg);
+      run.cfg.se_depth = depth;
+      run.compute();
+      env.run_and_check(run, 1, 40000);
+      check_exit(run.name, depth);
+
+      // Shift at divider 1 with no dead time, so the port leads the last shift
+      run = env.new_run($sformatf("depth_%0d_tight", depth), 1, 3, 6);
+      for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+        run.cfg.pulses[d]  = 1;
+        run.cfg.stagger[d] = 0;
+      end
+      run.cfg.dead_pre  = 0;
+      run.cfg.dead_post = 0;
+      run.cfg.divider   = 1;
+      run.cfg.se_depth  = depth;
+      run.compute();
+      env.run_and_check(run, 1, 40000);
+      check_exit(run.name, depth);
+
+      // Fail an interval and rerun it
+      run = env.new_run($sformatf("depth_%0d_rerun", depth), 2, 2, 4);
+      run.cfg.diag_en = 1;
+      run.golden_flip = 16'b10;
+      run.cfg.se_depth = depth;
+      run.compute();
+      env.run_and_check(run);
+      check_exit(run.name, depth);
+    end
+  endtask
+
+  task depth_overhead();
+    env.fabric.table_latency_min = 1;
+    env.fabric.table_latency_max = 1;
+    for (int unsigned depth = 0; depth <= 3; depth++) begin
+      blh_slice_run run;
+      run = env.new_run($sformatf("overhead_depth_%0d", depth), 2, 4, 8);
+      for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+        run.cfg.ratio_code[d] = 0;
+        run.cfg.pulses[d] = 2;
+        run.cfg.stagger[d] = d;
+      end
+      run.cfg.dead_pre  = 1;
+      run.cfg.dead_post = 1;
+      run.cfg.divider   = 2;
+      run.cfg.se_depth  = depth;
+      run.compute();
+      env.overhead_worst   = -1000;
+      env.overhead_samples = 0;
+      env.run_and_check(run, 1);
+      $display(
+          "OVERHEAD %s build depth %0d: worst %0d cycles per pattern at the scan cells over %0d patterns, spec formula %0d, limit 8",
+          build_name(), depth, env.overhead_worst, env.overhead_samples, run.model.overhead());
+      if (env.overhead_samples == 0) blh_slice_log::error("no pattern overhead was measured");
+      if (env.overhead_worst > 8) blh_slice_log::error("per-pattern overhead above 8 cycles");
+      if (env.overhead_worst != run.model.overhead()) begin
+        blh_slice_log::error("per-pattern overhead differs from the capture timing formula");
+      end
+      check_exit(run.name, depth);
+    end
+    env.fabric.table_latency_max = 4;
+  endtask
+
+  task depth_abort();
+    blh_slice_point_e points[$];
+    points = '{AT_SCAN_ENTRY, AT_SHIFT, AT_LAUNCH, AT_DEAD_PRE, AT_FLUSH};
+    point_se_depth = 3;
+    abort_worst = 0;
+    abort_worst_point = "";
+    foreach (points[i]) begin
+      abort_at(points[i], 0, 0);
+      check_exit($sformatf("abort_%s at depth 3", points[i].name()), 3);
+    end
+    $display("ABORT %s build depth 3: worst %0d cycles to clamp and reset_req (%s), bound %0d",
+             build_name(), abort_worst, abort_worst_point, abort_bound);
+    point_se_depth = 0;
+  endtask
+
+  task depth_warm_reset();
+    blh_slice_point_e points[$];
+    points = '{AT_SHIFT, AT_LAUNCH, AT_DEAD_PRE};
+    point_se_depth = 3;
+    foreach (points[i]) begin
+      warm_reset_at(points[i], 0);
+      check_exit($sformatf("recovery from %s at depth 3", points[i].name()), 3);
+    end
+    warm_reset_abort();
+
+    // Recovery waits as for depth 3 whatever depth the run had
+    point_se_depth = 1;
+    warm_reset_at(AT_SHIFT, 0);
+    check_exit("recovery from AT_SHIFT at depth 1", 3);
+    point_se_depth = 0;
+  endtask
+
+  // Abort a recovery that starts in mid-shift at depth 3
+  task warm_reset_abort();
+    blh_slice_run run;
+    bit reached;
+    bit seen;
+    string name;
+    name = "warm_reset_abort_in_recovery";
+    blh_slice_log::context_name = name;
+    env.fabric.clear_observations();
+    start_point_run(AT_SHIFT, name, run);
+    wait_point(AT_SHIFT, 0, run, reached);
+    if (!reached) begin
+      restore_defaults();
+      env.wait_released(5000);
+      return;
+    end
+    env.fabric.dones.delete();
+    apply_warm_reset(4);
+
+    // Abort in the first cycles of the recovery
+    env.fabric.abort_request = 1;
+    env.wait_done(5000, seen);
+    if (seen) begin
+      blh_slice_log::info($sformatf("%s: done %s", name, env.fabric.dones[0].result.name()));
+      if (!(env.fabric.dones[0].result inside {RESULT_RECOVERED, RESULT_ABORTED})) begin
+        blh_slice_log::error($sformatf(
+                             "abort in recovery ended with %s", env.fabric.dones[0].result.name()));
+      end
+    end
+    check_exit(name, 3);
+    restore_defaults();
+    env.wait_released(5000);
+    env.wait_cycles(4);
+    env.check_counters();
+  endtask
+
+  // Power-on reset in mid-shift. The slice's rst_n is the internal warm reset,
+  // which the top level's reset controller also asserts for por_n, so both
+  // fall here. The partition is reset with por_n, so its scan cells see 0
+  // while every domain clock runs.
+  task depth_por();
+    blh_slice_run run;
+    bit reached;
+    string name;
+    name = "depth_por_mid_shift";
+    point_se_depth = 3;
+    env.fabric.clear_observations();
+    start_point_run(AT_SHIFT, name, run);
+    wait_point(AT_SHIFT, 0, run, reached);
+    if (reached) begin
+      int unsigned strobes;
+      env.check_counters();
+      vif.cfg_stop = 1'b1;
+      env.monitor.stop();
+      vif.por_n = 1'b0;
+      vif.rst_n = 1'b0;
+      strobes   = 0;
+      for (int unsigned i = 0; i < 8; i++) begin
+        env.wait_cycles(1);
+        if (vif.cell_scan_en) begin
+          blh_slice_log::error($sformatf("scan cells see scan_en 1 in cycle %0d of por_n", i));
+        end
+        if (env.monitor.port_ctrl() != PART_CTRL_MISSION) begin
+          blh_slice_log::error(
+              $sformatf(
+              "ports %p in cycle %0d of por_n, not mission values", env.monitor.port_ctrl(), i));
+        end
+        if (vif.edge_strobe != '0) strobes++;
+      end
+      vif.por_n = 1'b1;
+      env.wait_cycles(3);
+      vif.rst_n = 1'b1;
+      blh_slice_log::info($sformatf("%s: %0d cycles of por_n with domain edges", name, strobes));
+      if (strobes == 0) blh_slice_log::error("no domain took an edge during por_n");
+      env.wait_cycles(20);
+      if (env.fabric.dones.size() != 0) blh_slice_log::error("done after a power-on reset");
+    end
+    restore_defaults();
+    env.wait_released(5000);
+    env.check_counters();
+
+    // Run again at depth 3 after the power-on reset
+    run = env.new_run("depth_por_next_run", 2, 2, 4);
+    run.cfg.se_depth = 3;
+    run.compute();
+    env.run_and_check(run);
+    check_exit(run.name, 3);
+    point_se_depth = 0;
+  endtask
 endclass

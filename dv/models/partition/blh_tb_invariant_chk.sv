@@ -15,6 +15,8 @@ module blh_tb_invariant_chk
     input logic [NUM_DOMAINS-1:0] domain_edge,
     input logic [NUM_CHAINS-1:0] scan_in,
     input logic scan_en,
+    input logic cell_scan_en,
+    input logic [1:0] se_depth,
     input logic [NUM_TP-1:0] tp_en,
     input logic [NUM_DOMAINS-1:0] cg_en,
     input logic clamp,
@@ -79,6 +81,79 @@ module blh_tb_invariant_chk
     end
   end
 
+  a_unselected_cells :
+  assert property (@(posedge clk) disable iff (!por_n) !selected_q |-> !cell_scan_en)
+  else begin
+    select_errors++;
+    if (select_errors <= 5) begin
+      $display("%t ERROR %s: unselected partition's scan cells see scan_en 1", $realtime, NAME);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scan enable at the scan cells
+  // ---------------------------------------------------------------------------
+
+  logic por_seen_q = 1'b0;
+  logic reset_req_q;
+  int unsigned cell_errors;
+  int unsigned plan_errors;
+  logic cells_shifted_q;
+  logic [3:0] port_zero_run_q;
+  logic [NUM_DOMAINS-1:0] cell_strobe;
+
+  assign cell_strobe   = domain_edge & cg_en;
+  assign timing_errors = plan_errors + cell_errors;
+
+  // Count the cycles since the port's scan_en was last 1
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      reset_req_q <= 1'b0;
+      port_zero_run_q <= '1;
+      cells_shifted_q <= 1'b0;
+    end else begin
+      reset_req_q <= reset_req;
+      if (scan_en) port_zero_run_q <= '0;
+      else if (port_zero_run_q != '1) port_zero_run_q <= port_zero_run_q + 4'd1;
+      if (!clamp) cells_shifted_q <= 1'b0;
+      else if (cell_scan_en && (cell_strobe != '0)) cells_shifted_q <= 1'b1;
+    end
+  end
+
+  initial cell_errors = 0;
+
+  // Check every domain edge against the scan enable its cells see, and
+  // reset_req against the port's scan_en. The block has no reset, because
+  // por_n alone must also leave the cells at 0.
+  always @(posedge clk) begin
+    if (!por_n) por_seen_q <= 1'b1;
+    if (por_seen_q && (cell_strobe != '0)) begin
+      if (cell_scan_en && (!por_n || !clamp || reset_req)) begin
+        cell_errors <= cell_errors + 1;
+        if (cell_errors < 5) begin
+          $display(
+              "%t ERROR %s: domains %b take an edge while the scan cells see scan_en 1 (por_n %b clamp %b reset_req %b)",
+              $realtime, NAME, cell_strobe, por_n, clamp, reset_req);
+        end
+      end
+      if (por_n && scan_en && !cell_scan_en && clamp && !reset_req && !cells_shifted_q) begin
+        cell_errors <= cell_errors + 1;
+        if (cell_errors < 5) begin
+          $display("%t ERROR %s: domains %b take an edge at scan entry before the scan cells see 1",
+                   $realtime, NAME, cell_strobe);
+        end
+      end
+    end
+    if (por_n && por_seen_q && reset_req && !reset_req_q) begin
+      if (scan_en || (int'(port_zero_run_q) < int'(se_depth) + 1)) begin
+        cell_errors <= cell_errors + 1;
+        $display(
+            "%t ERROR %s: reset_req rose %0d cycles after scan_en fell at the port, depth %0d needs %0d",
+            $realtime, NAME, port_zero_run_q, se_depth, int'(se_depth) + 1);
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Re-entry only through a completed reset handshake
   // ---------------------------------------------------------------------------
@@ -94,7 +169,7 @@ module blh_tb_invariant_chk
     end else begin
       quiesce_req_q <= quiesce_req;
       clamp_q <= clamp;
-      if (scan_en || (tp_en != '0)) begin
+      if (scan_en || cell_scan_en || (tp_en != '0)) begin
         dirty_q <= 1'b1;
         progress_q <= '0;
       end else if (dirty_q) begin
@@ -128,14 +203,15 @@ module blh_tb_invariant_chk
   end
 
   a_scan_clamped :
-  assert property (@(posedge clk) disable iff (!por_n) (scan_en || (tp_en != '0)) |-> clamp)
+  assert property (@(posedge clk) disable iff (!por_n)
+                   (scan_en || cell_scan_en || (tp_en != '0)) |-> clamp)
   else begin
     reentry_errors++;
     $display("%t ERROR %s: scan_en or tp_en active without clamp", $realtime, NAME);
   end
 
   // ---------------------------------------------------------------------------
-  // Port timing of the snapshotted configuration
+  // Capture timing of the snapshotted configuration, at the scan cells
   // ---------------------------------------------------------------------------
 
   logic [1:0] ref_phase_q;
@@ -157,7 +233,7 @@ module blh_tb_invariant_chk
   longint expected_q[NUM_DOMAINS][MAX_PULSES];
 
   assign strobe = domain_edge & cg_en;
-  assign shift  = scan_en && (strobe != '0);
+  assign shift  = cell_scan_en && (strobe != '0);
 
   // Return the ratio of a domain code
   function automatic int unsigned ratio_of(input logic [1:0] code);
@@ -190,7 +266,7 @@ module blh_tb_invariant_chk
       shifts_q = 0;
       fall_shifts_q = 0;
       overhead_valid <= 1'b0;
-      timing_errors  <= 0;
+      plan_errors    <= 0;
     end else begin
       overhead_valid <= 1'b0;
       if (!cfg_active || cfg_stop) begin
@@ -202,7 +278,7 @@ module blh_tb_invariant_chk
       end else if (reset_req || exit_q) begin
         if (!exit_q && window_q && !window_pulsed_q && (fall_shifts_q % int'(cfg.chain_len)) != 0)
         begin
-          timing_errors <= timing_errors + 1;
+          plan_errors <= plan_errors + 1;
           $display("%t ERROR %s: final unload of %0d shifts, chain length %0d", $realtime, NAME,
                    fall_shifts_q, cfg.chain_len);
         end
@@ -218,7 +294,7 @@ module blh_tb_invariant_chk
         end
 
         // Plan the capture window when scan_en falls after a load
-        if (scan_en_q && !scan_en) begin
+        if (scan_en_q && !cell_scan_en) begin
           longint w;
           longint tc;
           fall_shifts_q = shifts_q;
@@ -249,15 +325,15 @@ module blh_tb_invariant_chk
         end
 
         // Check every capture pulse against the plan
-        if (!scan_en && window_q && (strobe != '0)) begin
+        if (!cell_scan_en && window_q && (strobe != '0)) begin
           if (!window_pulsed_q && (fall_shifts_q == 0 ||
                                    (fall_shifts_q % int'(cfg.chain_len)) != 0)) begin
-            timing_errors <= timing_errors + 1;
+            plan_errors <= plan_errors + 1;
             $display("%t ERROR %s: load of %0d shifts before a capture window, chain length %0d",
                      $realtime, NAME, fall_shifts_q, cfg.chain_len);
           end
           if (fall_q != last_shift_q + 1) begin
-            timing_errors <= timing_errors + 1;
+            plan_errors <= plan_errors + 1;
             $display("%t ERROR %s: scan_en fell in cycle %0d after the shift in cycle %0d",
                      $realtime, NAME, fall_q, last_shift_q);
           end
@@ -266,7 +342,7 @@ module blh_tb_invariant_chk
             if (strobe[d]) begin
               if (seen_q[d] >= int'(cfg.pulses[d]) ||
                   now != expected_q[d][seen_q[d]%MAX_PULSES]) begin
-                timing_errors <= timing_errors + 1;
+                plan_errors <= plan_errors + 1;
                 $display(
                     "%t ERROR %s: capture pulse %0d of domain %0d in cycle %0d, expected %0d of %0d",
                     $realtime, NAME, seen_q[d], d, now, expected_q[d][seen_q[d]%MAX_PULSES],
@@ -275,30 +351,30 @@ module blh_tb_invariant_chk
               seen_q[d] = seen_q[d] + 1;
             end
           end
-        end else if (!scan_en && loaded_q && !window_q && (strobe != '0)) begin
-          timing_errors <= timing_errors + 1;
+        end else if (!cell_scan_en && loaded_q && !window_q && (strobe != '0)) begin
+          plan_errors <= plan_errors + 1;
           $display("%t ERROR %s: pulse in cycle %0d outside any capture window", $realtime, NAME,
                    now);
         end
 
         // Check the window when scan_en rises again
-        if (!scan_en_q && scan_en && window_q) begin
+        if (!scan_en_q && cell_scan_en && window_q) begin
           window_q = 1'b0;
           if (!window_pulsed_q && (fall_shifts_q % int'(cfg.chain_len)) != 0) begin
-            timing_errors <= timing_errors + 1;
+            plan_errors <= plan_errors + 1;
             $display("%t ERROR %s: unload-only pass of %0d shifts, chain length %0d", $realtime,
                      NAME, fall_shifts_q, cfg.chain_len);
           end
           if (window_pulsed_q || (cfg_strict && (cfg.pulses == '0))) begin
             for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
               if (seen_q[d] != int'(cfg.pulses[d])) begin
-                timing_errors <= timing_errors + 1;
+                plan_errors <= plan_errors + 1;
                 $display("%t ERROR %s: domain %0d took %0d capture pulses, expected %0d",
                          $realtime, NAME, d, seen_q[d], cfg.pulses[d]);
               end
             end
             if (now != tc_q + 1) begin
-              timing_errors <= timing_errors + 1;
+              plan_errors <= plan_errors + 1;
               $display("%t ERROR %s: scan_en rose in cycle %0d, expected %0d", $realtime, NAME,
                        now, tc_q + 1);
             end
@@ -311,13 +387,13 @@ module blh_tb_invariant_chk
           if (shifts_q > 0) begin
             if ((now - last_shift_q) < longint'(cfg.divider) ||
                 (cfg_strict && (now - last_shift_q) != longint'(cfg.divider))) begin
-              timing_errors <= timing_errors + 1;
+              plan_errors <= plan_errors + 1;
               $display("%t ERROR %s: shift pulses %0d cycles apart, divider %0d", $realtime, NAME,
                        now - last_shift_q, cfg.divider);
             end
           end else if (next_known_q) begin
             if (now < next_shift_q || (cfg_strict && now != next_shift_q)) begin
-              timing_errors <= timing_errors + 1;
+              plan_errors <= plan_errors + 1;
               $display("%t ERROR %s: first shift of a load in cycle %0d, expected %0d", $realtime,
                        NAME, now, next_shift_q);
             end
@@ -330,7 +406,7 @@ module blh_tb_invariant_chk
           next_known_q = 1'b0;
         end
       end
-      scan_en_q = scan_en;
+      scan_en_q = cell_scan_en;
     end
   end
 

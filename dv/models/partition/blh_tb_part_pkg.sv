@@ -9,6 +9,7 @@ package blh_tb_part_pkg;
   localparam int unsigned TB_LENGTH_W = $clog2(MAX_CHAIN_LEN + 1);
   localparam int unsigned MISSION_BUS_W = 32;
   localparam int unsigned DEFECT_SLOTS = 4;
+  localparam int unsigned SE_STAGES_MAX = 3;
 
   // Partition kinds behind the shell
   localparam int unsigned KIND_GENERIC = 0;
@@ -40,6 +41,7 @@ package blh_tb_part_pkg;
     blh_tb_defect_t [DEFECT_SLOTS-1:0] defect;
     logic [31:0] traffic_seed;
     logic cg_check_off;
+    logic [1:0] se_depth;
   } blh_tb_part_knobs_t;
 
   // Timing fields of a run, as snapshotted when it starts
@@ -51,6 +53,7 @@ package blh_tb_part_pkg;
     logic [NUM_DOMAINS-1:0][2:0] pulses;
     logic [NUM_DOMAINS-1:0][3:0] stagger;
     logic [NUM_DOMAINS-1:0][1:0] ratio;
+    logic [1:0] se_depth;
   } blh_tb_timing_cfg_t;
 
   // Handshake responder that answers after two cycles

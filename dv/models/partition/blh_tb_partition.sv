@@ -34,6 +34,7 @@ module blh_tb_partition
     output logic in_service,
     output logic quiesced,
     output logic domain_reset,
+    output logic cell_scan_en,
     output logic [NUM_DOMAINS-1:0] edge_strobe,
     output logic shift_pulse,
     output logic capture_edge,
@@ -70,6 +71,7 @@ module blh_tb_partition
   int unsigned len;
   chain_t len_mask;
   logic scan_en_q;
+  logic [SE_STAGES_MAX-1:0] se_pipe_q;
   logic [NUM_CHAINS-1:0][MAX_LEN-1:0] load_q;
   logic [NUM_CHAINS-1:0][MAX_LEN-1:0] unload_q;
   logic [NUM_CHAINS-1:0][MAX_LEN-1:0] pending_load_q;
@@ -124,6 +126,17 @@ module blh_tb_partition
       .protocol_errors(reset_errors)
   );
 
+  // Delay scan_en to the scan cells through the partition's own stages
+  always_ff @(posedge clk or posedge domain_reset) begin
+    if (domain_reset) begin
+      se_pipe_q <= '0;
+    end else begin
+      se_pipe_q <= {se_pipe_q[SE_STAGES_MAX-2:0], scan_en};
+    end
+  end
+
+  assign cell_scan_en = (knobs.se_depth == 2'd0) ? scan_en : se_pipe_q[knobs.se_depth-1];
+
   blh_tb_clock_gate #(
       .NUM_DOMAINS(NUM_DOMAINS)
   ) u_clock_gate (
@@ -155,7 +168,7 @@ module blh_tb_partition
         .edge_strobe     (edge_strobe),
         .domain_reset    (domain_reset),
         .in_service      (in_service),
-        .scan_en         (scan_en),
+        .scan_en         (cell_scan_en),
         .tp_en           (tp_en),
         .scan_in         (scan_in),
         .scan_out        (scan_out),
@@ -174,7 +187,7 @@ module blh_tb_partition
     always_ff @(posedge clk or negedge por_n) begin
       if (!por_n) begin
         load_errors <= 0;
-      end else if (scan_en_q && !scan_en && (shift_count_q >= len)) begin
+      end else if (scan_en_q && !cell_scan_en && (shift_count_q >= len)) begin
         for (int unsigned c = 0; c < NUM_CHAINS; c++) begin
           if (((flops[c] ^ load_q[c]) & len_mask) != '0) begin
             load_errors <= load_errors + 1;
@@ -216,7 +229,7 @@ module blh_tb_partition
         .CHAIN_LEN (SAMPLE_CHAIN_LEN)
     ) u_core (
         .clk          (gated_clk[0]),
-        .scan_en      (scan_en),
+        .scan_en      (cell_scan_en),
         .tp_en        (tp_en),
         .scan_in      (scan_in),
         .scan_out     (scan_out),
@@ -262,7 +275,7 @@ module blh_tb_partition
     end
 
     // Number capture windows from the first one after leaving service
-    assign capture_edge = edge_strobe[0] && !scan_en && clamp && scan_seen_q && !domain_reset;
+    assign capture_edge = edge_strobe[0] && !cell_scan_en && clamp && scan_seen_q && !domain_reset;
     assign window = window_counted_q ? window_count_q - 32'd1 : window_count_q;
 
     always_ff @(posedge clk) begin
@@ -270,7 +283,7 @@ module blh_tb_partition
         scan_seen_q <= 1'b0;
         window_counted_q <= 1'b0;
         window_count_q <= '0;
-      end else if (scan_en) begin
+      end else if (cell_scan_en) begin
         scan_seen_q <= 1'b1;
         window_counted_q <= 1'b0;
       end else if (capture_edge && !window_counted_q) begin
@@ -283,10 +296,10 @@ module blh_tb_partition
   end
 
   // ---------------------------------------------------------------------------
-  // Pattern monitor, from the ports only
+  // Pattern monitor, from the ports and the scan cells' scan enable
   // ---------------------------------------------------------------------------
 
-  assign shift_pulse = scan_en && |edge_strobe;
+  assign shift_pulse = cell_scan_en && |edge_strobe;
 
   always_ff @(posedge clk or negedge por_n) begin
     if (!por_n) begin
@@ -304,7 +317,7 @@ module blh_tb_partition
       gap_valid <= 1'b0;
       shell_errors <= 0;
     end else begin
-      scan_en_q  <= scan_en;
+      scan_en_q  <= cell_scan_en;
       dump_valid <= 1'b0;
       gap_valid  <= 1'b0;
 
@@ -354,7 +367,7 @@ module blh_tb_partition
       end
 
       // Close a load when scan_en falls
-      if (scan_en_q && !scan_en) begin
+      if (scan_en_q && !cell_scan_en) begin
         fell_since_shift_q <= 1'b1;
         if (pending_q && unload_count_q >= len) begin
           dump_valid <= 1'b1;
@@ -370,7 +383,7 @@ module blh_tb_partition
       end
 
       // Keep the loaded state once its window has captured
-      if (scan_en && !scan_en_q) begin
+      if (cell_scan_en && !scan_en_q) begin
         if (loaded_q && window_seen_q) begin
           pending_q <= 1'b1;
           pending_load_q <= load_q;
