@@ -52,6 +52,13 @@ class blh_ate_agent;
     end
   endfunction
 
+  // Stop presenting a group's input and forget its untaken beats
+  function void drop_input(int unsigned group);
+    in_beats[group].delete();
+    presenting[group] = 0;
+    vif.in_valid[group] = 1'b0;
+  endfunction
+
   task run();
     forever begin
       @(negedge vif.clk);
