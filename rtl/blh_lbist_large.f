@@ -1,6 +1,5 @@
 rtl/build/large/blh_build_pkg.sv
 rtl/blh_pkg.sv
-rtl/slice/blh_seq_pkg.sv
 rtl/access/blh_access_pkg.sv
 rtl/common/blh_sync.sv
 rtl/common/blh_reset_sync.sv

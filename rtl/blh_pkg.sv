@@ -224,6 +224,7 @@ package blh_pkg;
     logic rerun_req;
     logic rerun_active;
     logic record_dropped;
+    logic record_discard;
     logic ate_active;
     logic [GROUP_IDX_W-1:0] ate_group_base;
     logic [1:0] ate_group_count_log2;
@@ -357,6 +358,89 @@ package blh_pkg;
       reset_req: 1'b0,
       quiesce_req: 1'b0
   };
+
+  // Flags kept in the partition guard
+  typedef struct packed {
+    logic out_of_service;
+    logic faulted;
+    blh_result_e fault_code;
+  } blh_guard_flags_t;
+
+  // Guard contents as read back by the partition sequencer
+  typedef struct packed {
+    blh_guard_flags_t flags;
+    blh_part_ctrl_t   ctrl;
+  } blh_guard_state_t;
+
+  // Partition sequencer part of the slice status
+  typedef struct packed {
+    logic busy;
+    logic out_of_service;
+    logic guarded;
+    logic recovering;
+    logic faulted;
+    blh_slice_done_t done;
+  } blh_seq_status_t;
+
+  // Run control from the pattern sequencer to the clock controller
+  typedef struct packed {
+    logic run;
+    logic stop;
+    logic hold;
+    logic record_block;
+    logic record_room;
+  } blh_clk_run_ctrl_t;
+
+  // Clock controller state seen by the pattern sequencer
+  typedef struct packed {
+    logic idle;
+    logic stopped;
+    logic drained;
+    logic record_stall;
+    logic sig_reserve;
+  } blh_clk_run_status_t;
+
+  // Pattern command from the pattern sequencer to the clock controller
+  typedef struct packed {
+    logic flush;
+    logic reseed;
+    logic [PRPG_W-1:0] seed;
+    logic [3:0] threshold;
+    logic weight_en;
+    logic [NUM_TP-1:0] tp_en;
+    logic [INTERVAL_W-1:0] interval;
+    logic [PATTERN_W-1:0] pattern;
+    logic sig_end;
+    logic rerun;
+    logic pass_start;
+  } blh_pat_cmd_t;
+
+  // Pattern command with its valid, taken with the clock controller's ready
+  typedef struct packed {
+    logic valid;
+    blh_pat_cmd_t cmd;
+  } blh_pat_cmd_msg_t;
+
+  // Compacted lanes of one unload shift, compactor to MISR
+  typedef struct packed {
+    logic valid;
+    logic misr_en;
+    logic sig_end;
+    logic rerun;
+    logic [INTERVAL_W-1:0] interval;
+    logic [PATTERN_W-1:0] pattern;
+    logic [NUM_CHANNELS-1:0] lanes;
+  } blh_comp_lanes_t;
+
+  // Signature result, MISR to pattern sequencer, valid with its own strobe
+  typedef struct packed {
+    logic rerun;
+    logic mismatch;
+    logic [INTERVAL_W-1:0] interval;
+    logic [PATTERN_W-1:0] pattern;
+    logic [MISR_W-1:0] signature;
+    logic [MISR_W-1:0] expected;
+  } blh_sig_result_t;
 
   // Ring generator next state without injection
   function automatic logic [PRPG_W-1:0] ring_step(input logic [PRPG_W-1:0] state);

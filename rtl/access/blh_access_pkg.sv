@@ -177,7 +177,7 @@ package blh_access_pkg;
     end
     case (index)
       WIN_RUN_CTRL: return 32'h0000_07F7 | (DATA_W'((64'd1 << LEN_W) - 1) << 16);
-      WIN_TIMING: return 32'h0000_00FF;
+      WIN_TIMING: return 32'h0000_03FF;
       WIN_CAPTURE: return DATA_W'((64'd1 << (3 * NUM_DOMAINS)) - 1);
       WIN_STAGGER: return DATA_W'((64'd1 << (4 * NUM_DOMAINS)) - 1);
       WIN_RATIO: return DATA_W'((64'd1 << (2 * NUM_DOMAINS)) - 1);
@@ -219,6 +219,7 @@ package blh_access_pkg;
     cfg.chain_len_m1 = words[WIN_RUN_CTRL][16+:LEN_W];
     cfg.dead_pre = words[WIN_TIMING][3:0];
     cfg.dead_post = words[WIN_TIMING][7:4];
+    cfg.se_depth = words[WIN_TIMING][9:8];
     for (int unsigned domain = 0; domain < NUM_DOMAINS; domain++) begin
       cfg.pulses[domain]  = words[WIN_CAPTURE][3*domain+:3];
       cfg.stagger[domain] = words[WIN_STAGGER][4*domain+:4];

@@ -2,7 +2,6 @@
 
 module blh_part_seq_chk
   import blh_pkg::*;
-  import blh_seq_pkg::*;
 #(
     // Cycles the sequencer may take from the abort at its own input
     parameter int unsigned ABORT_BOUND = 64 - 3 - 2 * blh_build_pkg::FABRIC_STAGES
@@ -17,7 +16,11 @@ module blh_part_seq_chk
     input logic             abort_run,
     input logic             abort_window,
     input logic             exit_blocked,
-    input logic             cg_from_sequencer
+    input logic             cg_from_sequencer,
+    input blh_run_cfg_t     run_cfg,
+    input logic             recovering,
+    input logic             scan_entry,
+    input logic             in_test
 );
 
   localparam int unsigned COUNT_W = 8;
@@ -25,6 +28,7 @@ module blh_part_seq_chk
   blh_part_ctrl_t port;
   blh_guard_flags_t flags;
   blh_result_e unused_fault_code;
+  logic unused_run_cfg;
   logic reset_active;
   logic abort_target;
   logic [NUM_DOMAINS-1:0] cg_last_q;
@@ -34,6 +38,15 @@ module blh_part_seq_chk
   logic cg_moved;
   logic abort_counting_q;
   logic [COUNT_W-1:0] abort_count_q;
+  logic [SE_DEPTH_MAX+1:1] scan_history_q;
+  logic [SE_DEPTH_MAX+1:1] settle_window;
+  logic [SE_DEPTH_W-1:0] settle_depth;
+  logic cell_scan_en;
+  logic [1:0] phase_q;
+  logic [1:0] phase_now;
+  logic [NUM_DOMAINS-1:0] edge_now;
+  logic entry_pending_q;
+  logic pulse_now;
 
   // Sample the reset through a net of its own, so lint does not take the
   // checker for a synchronous user of the block's asynchronous reset.
@@ -41,6 +54,7 @@ module blh_part_seq_chk
   assign port = guard_seq_state.ctrl;
   assign flags = guard_seq_state.flags;
   assign unused_fault_code = flags.fault_code;
+  assign unused_run_cfg = ^run_cfg;
 
   default clocking @(posedge clk);
   endclocking
@@ -134,6 +148,74 @@ module blh_part_seq_chk
   abort_reaches_reset :
   assert property (abort_counting_q |-> int'(abort_count_q) <= int'(ABORT_BOUND));
 
+  // Port scan_en of the last cycles, taken as high across a reset so that a
+  // request raised too early after one is still caught
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_history_q <= '1;
+    end else begin
+      scan_history_q <= {scan_history_q[SE_DEPTH_MAX:1], port.scan_en};
+    end
+  end
+
+  // Scan enable as the scan cells see it through the run's pipeline
+  assign cell_scan_en = (run_cfg.se_depth == '0) ? port.scan_en : scan_history_q[run_cfg.se_depth];
+
+  // Recovery has lost the depth and settles for the largest
+  assign settle_depth = recovering ? SE_DEPTH_W'(SE_DEPTH_MAX) : run_cfg.se_depth;
+
+  always_comb begin
+    for (int unsigned back = 1; back <= SE_DEPTH_MAX + 1; back++) begin
+      settle_window[back] = (back <= int'(settle_depth) + 1);
+    end
+  end
+
+  reset_after_cells_settle :
+  assert property ($rose(port.reset_req) |-> (scan_history_q & settle_window) == '0);
+
+  release_with_cells_low :
+  assert property ($fell(
+      flags.out_of_service
+  ) && !$past(
+      guard_freeze
+  ) |-> !port.scan_en && scan_history_q == '0);
+
+  // Domain edges of this cycle, for the first shift pulse of a run
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= '0;
+    end else begin
+      phase_q <= phase_ref ? 2'd1 : phase_q + 2'd1;
+    end
+  end
+
+  assign phase_now = phase_ref ? 2'd0 : phase_q;
+
+  always_comb begin
+    for (int unsigned domain = 0; domain < NUM_DOMAINS; domain++) begin
+      case (run_cfg.ratio[domain])
+        RATIO_1: edge_now[domain] = 1'b1;
+        RATIO_2: edge_now[domain] = !phase_now[0];
+        default: edge_now[domain] = (phase_now == 2'd0);
+      endcase
+    end
+  end
+
+  assign pulse_now = in_test && ((port.cg_en & edge_now) != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_pending_q <= 1'b0;
+    end else if (scan_entry) begin
+      entry_pending_q <= 1'b1;
+    end else if (pulse_now || !in_test) begin
+      entry_pending_q <= 1'b0;
+    end
+  end
+
+  first_shift_sees_scan_en :
+  assert property (entry_pending_q && pulse_now |-> cell_scan_en);
+
   // Sequences worth seeing
   abort_counted :
   cover property (abort_counting_q && abort_target);
@@ -143,6 +225,9 @@ module blh_part_seq_chk
 
   clocks_restored_with_reset :
   cover property (cg_moved && port.cg_en == '1 && port.reset_req);
+
+  deepest_pipeline_reset :
+  cover property ($rose(port.reset_req) && settle_depth == SE_DEPTH_W'(SE_DEPTH_MAX));
 
 endmodule
 
@@ -159,5 +244,9 @@ bind blh_part_seq blh_part_seq_chk part_seq_chk (
                       (state_q == SEQ_TEST) || (state_q == SEQ_EXIT) ||
                       (state_q == SEQ_RESET_RAISE) || (state_q == SEQ_RESET_HIGH)),
     .exit_blocked((state_q == SEQ_EXIT) && reset_done_sync),
-    .cg_from_sequencer(state_q != SEQ_TEST)
+    .cg_from_sequencer(state_q != SEQ_TEST),
+    .run_cfg(run_cfg),
+    .recovering(recovering_q),
+    .scan_entry(state_q == SEQ_SCAN_ENTRY),
+    .in_test(state_q == SEQ_TEST)
 );

@@ -146,6 +146,15 @@ module blh_slice_chk
     )) |-> edge_last_q[domain]);
   end
 
+  // A frozen out-of-service partition keeps its scan_en, so the pipeline in
+  // the partition settles, and takes no domain edge meanwhile
+  frozen_scan_en_settles :
+  assert property (guard_freeze && $past(
+      guard_freeze
+  ) && out_of_service |-> $stable(
+      part_scan_en
+  ) && part_cg_en == '0);
+
   // After an abort in test no enable window opens, so only windows already
   // open at the port complete
   for (genvar domain = 0; domain < NUM_DOMAINS; domain++) begin : g_abort

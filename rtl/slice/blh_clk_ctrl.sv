@@ -4,67 +4,49 @@ module blh_clk_ctrl
   import blh_build_pkg::*;
   import blh_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         phase_ref,
-    input  logic                         cfg_ate,
-    input  logic [             2:0]      cfg_divider_m1,
-    input  logic [ NUM_DOMAINS-1:0][1:0] cfg_ratio,
-    input  logic [ NUM_DOMAINS-1:0][3:0] cfg_stagger,
-    input  logic [ NUM_DOMAINS-1:0][2:0] cfg_pulses,
-    input  logic [             3:0]      cfg_dead_pre,
-    input  logic [             3:0]      cfg_dead_post,
-    input  logic [       LEN_W-1:0]      cfg_chain_len_m1,
-    input  logic [             3:0]      cfg_ate_init_cycles,
-    input  logic                         seq_clk_run,
-    input  logic                         seq_clk_stop,
-    input  logic                         seq_clk_hold,
-    input  logic                         seq_clk_record_block,
-    input  logic                         seq_clk_record_room,
-    input  logic                         seq_clk_cmd_valid,
-    output logic                         clk_seq_cmd_ready,
-    input  logic                         seq_clk_cmd_flush,
-    input  logic                         seq_clk_cmd_reseed,
-    input  logic [      PRPG_W-1:0]      seq_clk_cmd_seed,
-    input  logic [             3:0]      seq_clk_cmd_threshold,
-    input  logic                         seq_clk_cmd_weight_en,
-    input  logic [      NUM_TP-1:0]      seq_clk_cmd_tp_en,
-    input  logic [  INTERVAL_W-1:0]      seq_clk_cmd_interval,
-    input  logic [   PATTERN_W-1:0]      seq_clk_cmd_pattern,
-    input  logic                         seq_clk_cmd_sig_end,
-    input  logic                         seq_clk_cmd_rerun,
-    input  logic                         seq_clk_cmd_pass_start,
-    input  logic                         decomp_clk_in_valid,
-    input  logic [NUM_CHANNELS-1:0]      decomp_clk_in_data,
-    output logic                         clk_decomp_in_pop,
-    input  logic                         decomp_clk_mask_ready,
-    input  logic                         decomp_clk_out_room,
-    output logic                         clk_decomp_out_take,
-    output logic [             2:0]      clk_decomp_out_cancel,
-    output logic                         clk_prpg_step,
-    output logic                         clk_prpg_flush,
-    output logic                         clk_prpg_clear,
-    output logic                         clk_prpg_reseed,
-    output logic [      PRPG_W-1:0]      clk_prpg_seed,
-    output logic [             3:0]      clk_prpg_threshold,
-    output logic                         clk_prpg_weight_en,
-    output logic [NUM_CHANNELS-1:0]      clk_prpg_inject,
-    output logic                         clk_comp_sample,
-    output logic                         clk_comp_misr_en,
-    output logic                         clk_comp_sig_end,
-    output logic                         clk_comp_ate_out,
-    output logic                         clk_comp_first,
-    output logic                         clk_comp_rerun,
-    output logic [  INTERVAL_W-1:0]      clk_comp_interval,
-    output logic [   PATTERN_W-1:0]      clk_comp_pattern,
-    output logic                         clk_seq_scan_en,
-    output logic [      NUM_TP-1:0]      clk_seq_tp_en,
-    output logic [ NUM_DOMAINS-1:0]      clk_seq_cg_en,
-    output logic                         clk_seq_idle,
-    output logic                         clk_seq_stopped,
-    output logic                         clk_seq_drained,
-    output logic                         clk_seq_record_stall,
-    output logic                         clk_seq_sig_reserve
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        phase_ref,
+    input  logic                                        cfg_ate,
+    input  logic                [             2:0]      cfg_divider_m1,
+    input  logic                [ NUM_DOMAINS-1:0][1:0] cfg_ratio,
+    input  logic                [ NUM_DOMAINS-1:0][3:0] cfg_stagger,
+    input  logic                [ NUM_DOMAINS-1:0][2:0] cfg_pulses,
+    input  logic                [             3:0]      cfg_dead_pre,
+    input  logic                [             3:0]      cfg_dead_post,
+    input  logic                [  SE_DEPTH_W-1:0]      cfg_se_depth,
+    input  logic                [       LEN_W-1:0]      cfg_chain_len_m1,
+    input  logic                [             3:0]      cfg_ate_init_cycles,
+    input  blh_clk_run_ctrl_t                           seq_clk_ctrl,
+    input  blh_pat_cmd_msg_t                            seq_clk_cmd,
+    output logic                                        clk_seq_cmd_ready,
+    input  logic                                        decomp_clk_in_valid,
+    input  logic                [NUM_CHANNELS-1:0]      decomp_clk_in_data,
+    output logic                                        clk_decomp_in_pop,
+    input  logic                                        decomp_clk_mask_ready,
+    input  logic                                        decomp_clk_out_room,
+    output logic                                        clk_decomp_out_take,
+    output logic                [             2:0]      clk_decomp_out_cancel,
+    output logic                                        clk_prpg_step,
+    output logic                                        clk_prpg_flush,
+    output logic                                        clk_prpg_clear,
+    output logic                                        clk_prpg_reseed,
+    output logic                [      PRPG_W-1:0]      clk_prpg_seed,
+    output logic                [             3:0]      clk_prpg_threshold,
+    output logic                                        clk_prpg_weight_en,
+    output logic                [NUM_CHANNELS-1:0]      clk_prpg_inject,
+    output logic                                        clk_comp_sample,
+    output logic                                        clk_comp_misr_en,
+    output logic                                        clk_comp_sig_end,
+    output logic                                        clk_comp_ate_out,
+    output logic                                        clk_comp_first,
+    output logic                                        clk_comp_rerun,
+    output logic                [  INTERVAL_W-1:0]      clk_comp_interval,
+    output logic                [   PATTERN_W-1:0]      clk_comp_pattern,
+    output logic                                        clk_seq_scan_en,
+    output logic                [      NUM_TP-1:0]      clk_seq_tp_en,
+    output logic                [ NUM_DOMAINS-1:0]      clk_seq_cg_en,
+    output blh_clk_run_status_t                         clk_seq_status
 );
 
   // Events are decided LEAD cycles ahead of the partition port. The step
@@ -86,20 +68,6 @@ module blh_clk_ctrl
     CLK_PRE = 3'd3,
     CLK_CAPTURE = 3'd4
   } clk_state_e;
-
-  typedef struct packed {
-    logic flush;
-    logic reseed;
-    logic [PRPG_W-1:0] seed;
-    logic [3:0] threshold;
-    logic weight_en;
-    logic [NUM_TP-1:0] tp_en;
-    logic [INTERVAL_W-1:0] interval;
-    logic [PATTERN_W-1:0] pattern;
-    logic sig_end;
-    logic rerun;
-    logic pass_start;
-  } command_t;
 
   typedef struct packed {
     logic sig_end;
@@ -135,8 +103,7 @@ module blh_clk_ctrl
     logic [PATTERN_W-1:0] pattern;
   } sample_event_t;
 
-  command_t cmd_push;
-  command_t head;
+  blh_pat_cmd_t head;
   logic head_valid;
   logic head_pop;
   logic queue_push_ready;
@@ -145,7 +112,7 @@ module blh_clk_ctrl
 
   clk_state_e state_q;
   clk_state_e state_d;
-  command_t active_q;
+  blh_pat_cmd_t active_q;
   response_t response_q;
   logic response_valid_q;
   logic [3:0] since_q;
@@ -169,7 +136,7 @@ module blh_clk_ctrl
   logic any_pulses;
   logic [3:0] divider;
 
-  command_t source;
+  blh_pat_cmd_t source;
   logic first_step;
   logic [STEPS_W-1:0] steps_total;
   logic [STEPS_W-1:0] steps_left;
@@ -215,29 +182,15 @@ module blh_clk_ctrl
   logic [CTRL_DELAY:1] scan_en_busy_q;
 
   // Command queue
-  assign cmd_push = '{
-          flush: seq_clk_cmd_flush,
-          reseed: seq_clk_cmd_reseed,
-          seed: seq_clk_cmd_seed,
-          threshold: seq_clk_cmd_threshold,
-          weight_en: seq_clk_cmd_weight_en,
-          tp_en: seq_clk_cmd_tp_en,
-          interval: seq_clk_cmd_interval,
-          pattern: seq_clk_cmd_pattern,
-          sig_end: seq_clk_cmd_sig_end,
-          rerun: seq_clk_cmd_rerun,
-          pass_start: seq_clk_cmd_pass_start
-      };
-
   blh_fifo #(
       .DEPTH (2),
-      .data_t(command_t)
+      .data_t(blh_pat_cmd_t)
   ) command_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(seq_clk_cmd_valid),
+      .push_valid(seq_clk_cmd.valid),
       .push_ready(queue_push_ready),
-      .push_data (cmd_push),
+      .push_data (seq_clk_cmd.cmd),
       .pop_valid (head_valid),
       .pop_ready (head_pop),
       .pop_data  (head),
@@ -301,7 +254,7 @@ module blh_clk_ctrl
   // Decide whether the step may fire now
   always_comb begin
     time_ok = 1'b0;
-    if (!seq_clk_stop && seq_clk_run) begin
+    if (!seq_clk_ctrl.stop && seq_clk_ctrl.run) begin
       if (state_q == CLK_READY) begin
         time_ok = head_valid && (since_q >= cfg_dead_post) && common_edge;
       end else if (state_q == CLK_SHIFT) begin
@@ -327,13 +280,13 @@ module blh_clk_ctrl
 
   // Start a load that ends a signature only with a record slot reserved for
   // its result, so compares run back to back and no result finds the queue full
-  assign record_ok = !(first_step && seq_clk_record_block)
-      && !(load_sig_end && !seq_clk_record_room);
-  assign step_fire = time_ok && !seq_clk_hold && ate_ok && record_ok;
-  assign clk_seq_record_stall = time_ok && !seq_clk_hold && ate_ok && !record_ok;
-  assign clk_seq_sig_reserve = step_fire && load_sig_end;
+  assign record_ok = !(first_step && seq_clk_ctrl.record_block)
+      && !(load_sig_end && !seq_clk_ctrl.record_room);
+  assign step_fire = time_ok && !seq_clk_ctrl.hold && ate_ok && record_ok;
+  assign clk_seq_status.record_stall = time_ok && !seq_clk_ctrl.hold && ate_ok && !record_ok;
+  assign clk_seq_status.sig_reserve = step_fire && load_sig_end;
 
-  assign head_pop = (first_step && step_fire) || (seq_clk_stop && head_valid);
+  assign head_pop = (first_step && step_fire) || (seq_clk_ctrl.stop && head_valid);
   assign clk_decomp_in_pop = step_fire && cfg_ate && !source.flush;
   assign clk_decomp_out_take = step_fire && cfg_ate && step_unload;
 
@@ -355,7 +308,7 @@ module blh_clk_ctrl
   // Next state
   always_comb begin
     state_d = state_q;
-    if (seq_clk_stop || !seq_clk_run) begin
+    if (seq_clk_ctrl.stop || !seq_clk_ctrl.run) begin
       state_d = CLK_OFF;
     end else begin
       case (state_q)
@@ -498,7 +451,7 @@ module blh_clk_ctrl
     pulse_event = '0;
     if (step_fire && step_shift) begin
       pulse_event = '1;
-    end else if (state_q == CLK_CAPTURE && !seq_clk_stop && seq_clk_run) begin
+    end else if (state_q == CLK_CAPTURE && !seq_clk_ctrl.stop && seq_clk_ctrl.run) begin
       pulse_event = capture_pulse;
     end
   end
@@ -533,7 +486,7 @@ module blh_clk_ctrl
   // Stop on an abort or a stop. Events already decided are cancelled, only
   // the enable windows already open at the port run to their edge, and
   // scan_en and tp_en keep the values the port shows.
-  assign kill = seq_clk_stop;
+  assign kill = seq_clk_ctrl.stop;
 
   // Enable pipeline, the guard register being its last stage
   always_ff @(posedge clk or negedge rst_n) begin
@@ -553,7 +506,13 @@ module blh_clk_ctrl
     end
   end
 
-  assign ctrl_q   = ctrl_stage_q[CTRL_DELAY-1];
+  // Tap scan_en se_depth stages early, so the partition's own pipeline
+  // brings it to the scan cells in step with cg_en
+  always_comb begin
+    ctrl_q = ctrl_stage_q[CTRL_DELAY-1];
+    ctrl_q.scan_en = ctrl_stage_q[CTRL_DELAY-1-int'(cfg_se_depth)].scan_en;
+  end
+
   assign ctrl_out = kill ? ctrl_sent_q : ctrl_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -713,7 +672,7 @@ module blh_clk_ctrl
     end
   end
 
-  assign clk_seq_idle = (state_q == CLK_OFF) && (scan_en_busy_q == '0) && (pulse_q == '0)
+  assign clk_seq_status.idle = (state_q == CLK_OFF) && (scan_en_busy_q == '0) && (pulse_q == '0)
       && (cg_en_q == '0) && (cg_out == '0);
 
   // Report stopped a cycle late, once the guard register has passed the last
@@ -722,13 +681,13 @@ module blh_clk_ctrl
     if (!rst_n) begin
       stopped_q <= 1'b0;
     end else begin
-      stopped_q <= seq_clk_hold && (state_q != CLK_PRE) && (state_q != CLK_CAPTURE)
+      stopped_q <= seq_clk_ctrl.hold && (state_q != CLK_PRE) && (state_q != CLK_CAPTURE)
           && (pulse_q == '0) && (cg_en_q == '0);
     end
   end
 
-  assign clk_seq_stopped = stopped_q && seq_clk_hold;
-  assign clk_seq_drained = (state_q == CLK_READY) && !head_valid && (step_busy_q == '0)
+  assign clk_seq_status.stopped = stopped_q && seq_clk_ctrl.hold;
+  assign clk_seq_status.drained = (state_q == CLK_READY) && !head_valid && (step_busy_q == '0)
       && (sample_busy_q == '0);
 
 endmodule

@@ -7,26 +7,20 @@ module blh_compactor
     input  logic                             clk,
     input  logic                             rst_n,
     input  logic                             cfg_ate,
-    input  logic          [             1:0] cfg_ate_count_log2,
-    input  logic          [  NUM_CHAINS-1:0] cfg_chain_mask,
+    input  logic            [           1:0] cfg_ate_count_log2,
+    input  logic            [NUM_CHAINS-1:0] cfg_chain_mask,
     input  logic                             clk_comp_sample,
     input  logic                             clk_comp_misr_en,
     input  logic                             clk_comp_sig_end,
     input  logic                             clk_comp_ate_out,
     input  logic                             clk_comp_first,
     input  logic                             clk_comp_rerun,
-    input  logic          [  INTERVAL_W-1:0] clk_comp_interval,
-    input  logic          [   PATTERN_W-1:0] clk_comp_pattern,
-    input  logic          [  NUM_CHAINS-1:0] part_scan_out,
-    input  logic          [  NUM_CHAINS-1:0] decomp_comp_mask,
+    input  logic            [INTERVAL_W-1:0] clk_comp_interval,
+    input  logic            [ PATTERN_W-1:0] clk_comp_pattern,
+    input  logic            [NUM_CHAINS-1:0] part_scan_out,
+    input  logic            [NUM_CHAINS-1:0] decomp_comp_mask,
     output logic                             comp_decomp_mask_take,
-    output logic                             comp_misr_valid_q1,
-    output logic                             comp_misr_en_q1,
-    output logic                             comp_misr_sig_end_q1,
-    output logic                             comp_misr_rerun_q1,
-    output logic          [  INTERVAL_W-1:0] comp_misr_interval_q1,
-    output logic          [   PATTERN_W-1:0] comp_misr_pattern_q1,
-    output logic          [NUM_CHANNELS-1:0] comp_misr_lanes_q1,
+    output blh_comp_lanes_t                  comp_misr_lanes_q1,
     output blh_ate_beat_t                    comp_up_ate_out_q2
 );
 
@@ -45,6 +39,12 @@ module blh_compactor
   logic [NUM_CHAINS-1:0] active_mask;
   logic [NUM_CHAINS-1:0] kept_bits;
   logic [NUM_CHANNELS-1:0] lanes;
+  logic valid_q1;
+  logic misr_en_q1;
+  logic sig_end_q1;
+  logic rerun_q1;
+  logic [INTERVAL_W-1:0] interval_q1;
+  logic [PATTERN_W-1:0] pattern_q1;
   logic [NUM_CHANNELS-1:0] lanes_q1;
   logic ate_out_q1;
   logic [NUM_CHANNELS-1:0] folded;
@@ -114,20 +114,20 @@ module blh_compactor
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      comp_misr_valid_q1 <= 1'b0;
-      comp_misr_en_q1 <= 1'b0;
-      comp_misr_sig_end_q1 <= 1'b0;
-      comp_misr_rerun_q1 <= 1'b0;
-      comp_misr_interval_q1 <= '0;
-      comp_misr_pattern_q1 <= '0;
+      valid_q1 <= 1'b0;
+      misr_en_q1 <= 1'b0;
+      sig_end_q1 <= 1'b0;
+      rerun_q1 <= 1'b0;
+      interval_q1 <= '0;
+      pattern_q1 <= '0;
       ate_out_q1 <= 1'b0;
     end else begin
-      comp_misr_valid_q1 <= sample_q0;
-      comp_misr_en_q1 <= misr_en_q0;
-      comp_misr_sig_end_q1 <= sig_end_q0;
-      comp_misr_rerun_q1 <= rerun_q0;
-      comp_misr_interval_q1 <= interval_q0;
-      comp_misr_pattern_q1 <= pattern_q0;
+      valid_q1 <= sample_q0;
+      misr_en_q1 <= misr_en_q0;
+      sig_end_q1 <= sig_end_q0;
+      rerun_q1 <= rerun_q0;
+      interval_q1 <= interval_q0;
+      pattern_q1 <= pattern_q0;
       ate_out_q1 <= ate_out_q0;
     end
   end
@@ -140,7 +140,15 @@ module blh_compactor
     end
   end
 
-  assign comp_misr_lanes_q1 = lanes_q1;
+  assign comp_misr_lanes_q1 = '{
+          valid: valid_q1,
+          misr_en: misr_en_q1,
+          sig_end: sig_end_q1,
+          rerun: rerun_q1,
+          interval: interval_q1,
+          pattern: pattern_q1,
+          lanes: lanes_q1
+      };
 
   // Stage 2: fold the lanes to the owned width for the ATE output
   always_comb begin

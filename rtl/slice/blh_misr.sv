@@ -4,25 +4,14 @@ module blh_misr
   import blh_build_pkg::*;
   import blh_pkg::*;
 (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    seq_misr_active,
-    input  logic                    comp_misr_valid_q1,
-    input  logic                    comp_misr_en_q1,
-    input  logic                    comp_misr_sig_end_q1,
-    input  logic                    comp_misr_rerun_q1,
-    input  logic [  INTERVAL_W-1:0] comp_misr_interval_q1,
-    input  logic [   PATTERN_W-1:0] comp_misr_pattern_q1,
-    input  logic [NUM_CHANNELS-1:0] comp_misr_lanes_q1,
-    input  logic [      MISR_W-1:0] seq_misr_golden,
-    output logic                    misr_seq_result_valid,
-    output logic                    misr_seq_result_rerun,
-    output logic                    misr_seq_result_mismatch,
-    output logic [  INTERVAL_W-1:0] misr_seq_result_interval,
-    output logic [   PATTERN_W-1:0] misr_seq_result_pattern,
-    output logic [      MISR_W-1:0] misr_seq_result_signature,
-    output logic [      MISR_W-1:0] misr_seq_result_expected,
-    output logic                    misr_seq_golden_take
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         seq_misr_active,
+    input  blh_comp_lanes_t              comp_misr_lanes_q1,
+    input  logic            [MISR_W-1:0] seq_misr_golden,
+    output logic                         misr_seq_result_valid,
+    output blh_sig_result_t              misr_seq_result,
+    output logic                         misr_seq_golden_take
 );
 
   localparam int unsigned LANE_SPACING = MISR_W / NUM_CHANNELS;
@@ -48,13 +37,13 @@ module blh_misr
   always_comb begin
     lane_vector = '0;
     for (int unsigned lane = 0; lane < NUM_CHANNELS; lane++) begin
-      lane_vector[lane*LANE_SPACING] = comp_misr_lanes_q1[lane];
+      lane_vector[lane*LANE_SPACING] = comp_misr_lanes_q1.lanes[lane];
     end
   end
 
   assign misr_next = {misr_q2[MISR_W-2:0], 1'b0} ^ (misr_q2[MISR_W-1] ? MISR_POLY : '0)
       ^ lane_vector;
-  assign update = comp_misr_valid_q1 && comp_misr_en_q1;
+  assign update = comp_misr_lanes_q1.valid && comp_misr_lanes_q1.misr_en;
 
   // Stage 2: update, and start from 0 after every signature end
   always_ff @(posedge clk or negedge rst_n) begin
@@ -63,7 +52,7 @@ module blh_misr
     end else if (!seq_misr_active) begin
       misr_q2 <= '0;
     end else if (update) begin
-      misr_q2 <= comp_misr_sig_end_q1 ? '0 : misr_next;
+      misr_q2 <= comp_misr_lanes_q1.sig_end ? '0 : misr_next;
     end
   end
 
@@ -74,17 +63,17 @@ module blh_misr
       signature_interval_q2 <= '0;
       signature_pattern_q2 <= '0;
     end else begin
-      signature_valid_q2 <= update && comp_misr_sig_end_q1 && seq_misr_active;
-      signature_rerun_q2 <= comp_misr_rerun_q1;
-      signature_interval_q2 <= comp_misr_interval_q1;
-      signature_pattern_q2 <= comp_misr_pattern_q1;
+      signature_valid_q2 <= update && comp_misr_lanes_q1.sig_end && seq_misr_active;
+      signature_rerun_q2 <= comp_misr_lanes_q1.rerun;
+      signature_interval_q2 <= comp_misr_lanes_q1.interval;
+      signature_pattern_q2 <= comp_misr_lanes_q1.pattern;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       signature_q2 <= '0;
-    end else if (update && comp_misr_sig_end_q1) begin
+    end else if (update && comp_misr_lanes_q1.sig_end) begin
       signature_q2 <= misr_next;
     end
   end
@@ -116,11 +105,13 @@ module blh_misr
   end
 
   assign misr_seq_result_valid = result_valid_q3;
-  assign misr_seq_result_rerun = result_rerun_q3;
-  assign misr_seq_result_mismatch = result_mismatch_q3;
-  assign misr_seq_result_interval = result_interval_q3;
-  assign misr_seq_result_pattern = result_pattern_q3;
-  assign misr_seq_result_signature = result_signature_q3;
-  assign misr_seq_result_expected = result_expected_q3;
+  assign misr_seq_result = '{
+          rerun: result_rerun_q3,
+          mismatch: result_mismatch_q3,
+          interval: result_interval_q3,
+          pattern: result_pattern_q3,
+          signature: result_signature_q3,
+          expected: result_expected_q3
+      };
 
 endmodule

@@ -2,7 +2,6 @@
 
 module blh_part_guard
   import blh_pkg::*;
-  import blh_seq_pkg::*;
 (
     input  logic             clk,
     input  logic             por_n,

@@ -2,13 +2,13 @@
 
 module blh_part_seq
   import blh_pkg::*;
-  import blh_seq_pkg::*;
 (
     input  logic             clk,
     input  logic             rst_n,
     input  logic             guard_freeze,
     input  logic             phase_ref,
     input  blh_glb_cfg_t     glb_cfg,
+    input  blh_run_cfg_t     run_cfg,
     input  blh_slice_ctrl_t  ctrl,
     input  logic             part_reset_done,
     input  logic             part_quiesce_ack,
@@ -45,6 +45,7 @@ module blh_part_seq
   localparam logic [TIMEOUT_W-1:0] WAIT_COUNT_MAX = '1;
   localparam int unsigned PHASE_W = 2;
   localparam logic [PHASE_W-1:0] PHASE_LAST = '1;
+  localparam logic [SE_DEPTH_W-1:0] SE_DEPTH_LARGEST = SE_DEPTH_W'(SE_DEPTH_MAX);
 
   seq_state_e state_q;
   seq_state_e state_d;
@@ -91,6 +92,9 @@ module blh_part_seq
   logic scan_start_q;
 
   blh_part_ctrl_t held_ctrl;
+  logic [SE_DEPTH_W-1:0] scan_low_q;
+  logic [SE_DEPTH_W-1:0] settle_depth;
+  logic scan_settled;
   logic unused_inputs;
 
   // Synchronize the partition acknowledges. Both come up as high after a
@@ -226,9 +230,12 @@ module blh_part_seq
         end
       end
 
+      // Raise reset only once the scan cells see scan_en low
       SEQ_EXIT: begin
         if (!reset_done_sync) begin
-          state_d = SEQ_RESET_RAISE;
+          if (scan_settled) begin
+            state_d = SEQ_RESET_RAISE;
+          end
         end else if (wait_expired) begin
           state_d = SEQ_FAULTED;
         end
@@ -447,6 +454,23 @@ module blh_part_seq
   // Drive the next partition-facing values
   assign held_ctrl = guard_seq_state.ctrl;
 
+  // Count the cycles scan_en has been low at the port, up to the largest
+  // depth. A warm reset clears the run's depth, so recovery always waits
+  // for the largest one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_low_q <= '0;
+    end else if (held_ctrl.scan_en) begin
+      scan_low_q <= '0;
+    end else if (scan_low_q != SE_DEPTH_LARGEST) begin
+      scan_low_q <= scan_low_q + 1'b1;
+    end
+  end
+
+  assign settle_depth = recovering_q ? SE_DEPTH_LARGEST : run_cfg.se_depth;
+  assign scan_settled = (settle_depth == '0) ||
+      (!held_ctrl.scan_en && (scan_low_q >= settle_depth - 1'b1));
+
   always_comb begin
     seq_guard_ctrl = PART_CTRL_MISSION;
     case (state_q)
@@ -533,6 +557,7 @@ module blh_part_seq
     ctrl.record_credit,
     glb_cfg.rerun_limit,
     glb_cfg.log_stall_limit,
+    run_cfg,
     scan_seq_ctrl.clamp,
     scan_seq_ctrl.reset_req,
     scan_seq_ctrl.quiesce_req

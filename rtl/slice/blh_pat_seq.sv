@@ -6,60 +6,37 @@ module blh_pat_seq
 #(
     parameter int unsigned PARTITION = 0
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               cfg_ate,
-    input  logic                               cfg_diag_en,
-    input  logic                               cfg_diag_first_only,
-    input  logic              [INTERVAL_W-1:0] cfg_num_intervals_m1,
-    input  blh_glb_cfg_t                       glb_cfg,
-    input  blh_slice_ctrl_t                    ctrl,
-    input  blh_table_rsp_t                     down_table_rsp,
-    output blh_prefetch_req_t                  pat_up_prefetch,
-    output blh_record_msg_t                    pat_up_record,
-    input  logic                               seq_scan_start,
-    input  logic                               seq_scan_abort,
-    output logic                               scan_seq_idle,
-    output blh_slice_done_t                    scan_seq_done,
-    output logic                               pat_status_stopped,
-    output logic                               pat_status_rerun_req,
-    output logic                               pat_status_rerun_active,
-    output logic                               pat_status_record_dropped,
-    output logic                               pat_status_ate_active,
-    output logic                               seq_unit_active,
-    output logic                               seq_decomp_active,
-    output logic                               seq_clk_run,
-    output logic                               seq_clk_stop,
-    output logic                               seq_clk_hold,
-    output logic                               seq_clk_record_block,
-    output logic                               seq_clk_record_room,
-    output logic                               seq_clk_cmd_valid,
-    input  logic                               clk_seq_cmd_ready,
-    output logic                               seq_clk_cmd_flush,
-    output logic                               seq_clk_cmd_reseed,
-    output logic              [    PRPG_W-1:0] seq_clk_cmd_seed,
-    output logic              [           3:0] seq_clk_cmd_threshold,
-    output logic                               seq_clk_cmd_weight_en,
-    output logic              [    NUM_TP-1:0] seq_clk_cmd_tp_en,
-    output logic              [INTERVAL_W-1:0] seq_clk_cmd_interval,
-    output logic              [ PATTERN_W-1:0] seq_clk_cmd_pattern,
-    output logic                               seq_clk_cmd_sig_end,
-    output logic                               seq_clk_cmd_rerun,
-    output logic                               seq_clk_cmd_pass_start,
-    input  logic                               clk_seq_idle,
-    input  logic                               clk_seq_stopped,
-    input  logic                               clk_seq_drained,
-    input  logic                               clk_seq_record_stall,
-    input  logic                               clk_seq_sig_reserve,
-    input  logic                               misr_seq_result_valid,
-    input  logic                               misr_seq_result_rerun,
-    input  logic                               misr_seq_result_mismatch,
-    input  logic              [INTERVAL_W-1:0] misr_seq_result_interval,
-    input  logic              [ PATTERN_W-1:0] misr_seq_result_pattern,
-    input  logic              [    MISR_W-1:0] misr_seq_result_signature,
-    input  logic              [    MISR_W-1:0] misr_seq_result_expected,
-    input  logic                               misr_seq_golden_take,
-    output logic              [    MISR_W-1:0] seq_misr_golden
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 cfg_ate,
+    input  logic                                 cfg_diag_en,
+    input  logic                                 cfg_diag_first_only,
+    input  logic                [INTERVAL_W-1:0] cfg_num_intervals_m1,
+    input  blh_glb_cfg_t                         glb_cfg,
+    input  blh_slice_ctrl_t                      ctrl,
+    input  blh_table_rsp_t                       down_table_rsp,
+    output blh_prefetch_req_t                    pat_up_prefetch,
+    output blh_record_msg_t                      pat_up_record,
+    input  logic                                 seq_scan_start,
+    input  logic                                 seq_scan_abort,
+    output logic                                 scan_seq_idle,
+    output blh_slice_done_t                      scan_seq_done,
+    output logic                                 pat_status_stopped,
+    output logic                                 pat_status_rerun_req,
+    output logic                                 pat_status_rerun_active,
+    output logic                                 pat_status_record_dropped,
+    output logic                                 pat_status_record_discard,
+    output logic                                 pat_status_ate_active,
+    output logic                                 seq_unit_active,
+    output logic                                 seq_decomp_active,
+    output blh_clk_run_ctrl_t                    seq_clk_ctrl,
+    output blh_pat_cmd_msg_t                     seq_clk_cmd,
+    input  logic                                 clk_seq_cmd_ready,
+    input  blh_clk_run_status_t                  clk_seq_status,
+    input  logic                                 misr_seq_result_valid,
+    input  blh_sig_result_t                      misr_seq_result,
+    input  logic                                 misr_seq_golden_take,
+    output logic                [    MISR_W-1:0] seq_misr_golden
 );
 
   localparam int unsigned GOLDEN_DEPTH = 8;
@@ -142,6 +119,7 @@ module blh_pat_seq
   logic record_discard;
   logic abort_now;
   logic record_credit_q;
+  logic record_inflight_q;
   logic record_send;
   logic record_load;
   logic record_drop;
@@ -207,12 +185,12 @@ module blh_pat_seq
         end
       end
       PAT_STOP: begin
-        if (clk_seq_idle) begin
+        if (clk_seq_status.idle) begin
           state_d = PAT_DONE;
         end
       end
       PAT_ABORT: begin
-        if (clk_seq_idle) begin
+        if (clk_seq_status.idle) begin
           state_d = PAT_IDLE;
         end
       end
@@ -345,18 +323,22 @@ module blh_pat_seq
   end
 
   assign issue_fire = issue_ready;
-  assign seq_clk_cmd_valid = issue_fire;
-  assign seq_clk_cmd_flush = issue_flush_q;
-  assign seq_clk_cmd_reseed = issue_first_q;
-  assign seq_clk_cmd_seed = entry_q.seed;
-  assign seq_clk_cmd_threshold = entry_q.ctrl.hold_threshold;
-  assign seq_clk_cmd_weight_en = entry_q.ctrl.weight_en;
-  assign seq_clk_cmd_tp_en = issue_first_q ? entry_q.ctrl.tp_en : issue_tp_en_q;
-  assign seq_clk_cmd_interval = issue_interval_q;
-  assign seq_clk_cmd_pattern = issue_pattern_q;
-  assign seq_clk_cmd_sig_end = rerun_pass || issue_last_pattern;
-  assign seq_clk_cmd_rerun = rerun_pass;
-  assign seq_clk_cmd_pass_start = pass_start_q;
+  assign seq_clk_cmd = '{
+          valid: issue_fire,
+          cmd: '{
+              flush: issue_flush_q,
+              reseed: issue_first_q,
+              seed: entry_q.seed,
+              threshold: entry_q.ctrl.hold_threshold,
+              weight_en: entry_q.ctrl.weight_en,
+              tp_en: issue_first_q ? entry_q.ctrl.tp_en : issue_tp_en_q,
+              interval: issue_interval_q,
+              pattern: issue_pattern_q,
+              sig_end: rerun_pass || issue_last_pattern,
+              rerun: rerun_pass,
+              pass_start: pass_start_q
+          }
+      };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -429,8 +411,8 @@ module blh_pat_seq
       results_q <= '0;
     end else if (misr_seq_result_valid) begin
       results_q <= results_q + 1'b1;
-      if (!misr_seq_result_rerun && misr_seq_result_mismatch) begin
-        fail_bitmap_q[misr_seq_result_interval] <= 1'b1;
+      if (!misr_seq_result.rerun && misr_seq_result.mismatch) begin
+        fail_bitmap_q[misr_seq_result.interval] <= 1'b1;
       end
     end
   end
@@ -442,7 +424,7 @@ module blh_pat_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       settle_q <= '0;
-    end else if (!clk_seq_drained) begin
+    end else if (!clk_seq_status.drained) begin
       settle_q <= '0;
     end else if (settle_q != SETTLE_W'(SETTLE_CYCLES)) begin
       settle_q <= settle_q + 1'b1;
@@ -450,7 +432,8 @@ module blh_pat_seq
   end
 
   assign drained = (settle_q == SETTLE_W'(SETTLE_CYCLES)) && (results_q == results_expected)
-      && !record_head_valid && (record_reserved_q == '0) && !misr_seq_result_valid;
+      && !record_head_valid && (record_reserved_q == '0) && !misr_seq_result_valid
+      && record_credit_q;
 
   // Rerun time limit from the grant
   always_ff @(posedge clk or negedge rst_n) begin
@@ -477,19 +460,19 @@ module blh_pat_seq
 
   // Fail records. Every load that ends a signature reserves a queue slot for
   // its result, so compares run back to back and no result is ever lost.
-  assign abort_now = abort_event && seq_clk_run;
-  assign record_discard = !seq_clk_run || seq_clk_stop;
-  assign record_load = misr_seq_result_valid && (misr_seq_result_rerun
-      || misr_seq_result_mismatch) && !record_discard;
+  assign abort_now = abort_event && seq_clk_ctrl.run;
+  assign record_discard = !seq_clk_ctrl.run || seq_clk_ctrl.stop;
+  assign record_load = misr_seq_result_valid && (misr_seq_result.rerun
+      || misr_seq_result.mismatch) && !record_discard;
 
   always_comb begin
     record_push_data = '0;
-    record_push_data.kind = misr_seq_result_rerun ? RECORD_PATTERN : RECORD_INTERVAL;
+    record_push_data.kind = misr_seq_result.rerun ? RECORD_PATTERN : RECORD_INTERVAL;
     record_push_data.partition = PART_W'(PARTITION);
-    record_push_data.interval = misr_seq_result_interval;
-    record_push_data.pattern = misr_seq_result_rerun ? misr_seq_result_pattern : '0;
-    record_push_data.expected = misr_seq_result_rerun ? '0 : misr_seq_result_expected;
-    record_push_data.actual = misr_seq_result_signature;
+    record_push_data.interval = misr_seq_result.interval;
+    record_push_data.pattern = misr_seq_result.rerun ? misr_seq_result.pattern : '0;
+    record_push_data.expected = misr_seq_result.rerun ? '0 : misr_seq_result.expected;
+    record_push_data.actual = misr_seq_result.signature;
   end
 
   blh_fifo #(
@@ -512,28 +495,42 @@ module blh_pat_seq
       record_reserved_q <= '0;
     end else if (record_discard) begin
       record_reserved_q <= '0;
-    end else if (clk_seq_sig_reserve != misr_seq_result_valid) begin
-      record_reserved_q <= clk_seq_sig_reserve ? record_reserved_q + 1'b1
+    end else if (clk_seq_status.sig_reserve != misr_seq_result_valid) begin
+      record_reserved_q <= clk_seq_status.sig_reserve ? record_reserved_q + 1'b1
           : record_reserved_q - 1'b1;
     end
   end
 
-  assign seq_clk_record_room = ((RECORD_COUNT_W + 1)'(record_count)
+  assign seq_clk_ctrl.record_room = ((RECORD_COUNT_W + 1)'(record_count)
       + (RECORD_COUNT_W + 1)'(record_reserved_q)) < (RECORD_COUNT_W + 1)'(RECORD_DEPTH);
 
-  // Send the head with the credit. In the normal pass a head without a
-  // credit stalls the next pattern boundary up to the stall limit, then it
-  // is dropped. Records left when a run stops or aborts are discarded.
+  // Send the head with the credit. A sent record waits in the fabric until
+  // the log takes it, and the credit comes back only then or when the fabric
+  // removes it. In the normal pass a record in flight stalls the next pattern
+  // boundary up to the stall limit, then it is dropped, which the fabric
+  // counts only if it still held the record. Records left when a run stops or
+  // aborts are discarded, here and in the fabric.
   assign record_send = record_head_valid && record_credit_q && !record_discard;
-  assign record_stalled = record_head_valid && !record_credit_q && !rerun_pass
-      && (clk_seq_record_stall || (state_q == PAT_NORMAL_DRAIN));
-  assign record_drop = record_stalled && (record_stall_q >= glb_cfg.log_stall_limit);
-  assign record_pop = record_send || record_drop || (record_head_valid && record_discard);
+  assign record_stalled = record_inflight_q && !rerun_pass
+      && (clk_seq_status.record_stall || (state_q == PAT_NORMAL_DRAIN));
+  assign record_drop = record_stalled && (record_stall_q >= glb_cfg.log_stall_limit)
+      && !record_discard;
+  assign record_pop = record_send || (record_head_valid && record_discard);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_inflight_q <= 1'b0;
+    end else if (record_send) begin
+      record_inflight_q <= 1'b1;
+    end else if (ctrl.record_credit || record_drop || record_discard) begin
+      record_inflight_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record_stall_q <= '0;
-    end else if (!record_head_valid || record_pop) begin
+    end else if (!record_inflight_q || record_drop) begin
       record_stall_q <= '0;
     end else if (record_stalled && record_stall_q != '1) begin
       record_stall_q <= record_stall_q + 1'b1;
@@ -551,17 +548,18 @@ module blh_pat_seq
   end
 
   assign pat_up_record = '{valid: record_send, record: record_head};
-  assign seq_clk_record_block = record_head_valid && !record_credit_q;
+  assign seq_clk_ctrl.record_block = (record_inflight_q && !rerun_pass)
+      || (record_head_valid && !record_credit_q);
 
   // Engine controls and status
-  assign seq_clk_run = (state_q == PAT_NORMAL) || (state_q == PAT_NORMAL_DRAIN)
+  assign seq_clk_ctrl.run = (state_q == PAT_NORMAL) || (state_q == PAT_NORMAL_DRAIN)
       || (state_q == PAT_RERUN_REQ) || (state_q == PAT_RERUN) || (state_q == PAT_RERUN_DRAIN);
-  assign seq_clk_stop = (state_q == PAT_STOP) || (state_q == PAT_ABORT) || rerun_overflow
+  assign seq_clk_ctrl.stop = (state_q == PAT_STOP) || (state_q == PAT_ABORT) || rerun_overflow
       || abort_now;
-  assign seq_clk_hold = ctrl.hold;
-  assign seq_unit_active = seq_clk_run;
-  assign seq_decomp_active = seq_clk_run && cfg_ate;
-  assign scan_seq_idle = clk_seq_idle;
+  assign seq_clk_ctrl.hold = ctrl.hold;
+  assign seq_unit_active = seq_clk_ctrl.run;
+  assign seq_decomp_active = seq_clk_ctrl.run && cfg_ate;
+  assign scan_seq_idle = clk_seq_status.idle;
 
   assign scan_seq_done = '{
           valid: (state_q == PAT_DONE),
@@ -570,10 +568,11 @@ module blh_pat_seq
           diag_overflow: diag_overflow_q
       };
 
-  assign pat_status_stopped = clk_seq_stopped;
+  assign pat_status_stopped = clk_seq_status.stopped;
   assign pat_status_rerun_req = (state_q == PAT_RERUN_REQ);
   assign pat_status_rerun_active = rerun_pass;
   assign pat_status_record_dropped = record_drop;
+  assign pat_status_record_discard = record_discard;
   assign pat_status_ate_active = seq_decomp_active;
 
   assign unused_inputs = ^{ctrl.abort_budget, ctrl.recover, golden_count, glb_cfg.quiesce_timeout,

@@ -3,7 +3,6 @@
 module blh_slice
   import blh_build_pkg::*;
   import blh_pkg::*;
-  import blh_seq_pkg::*;
 #(
     parameter int unsigned PARTITION = 0
 ) (
@@ -47,32 +46,14 @@ module blh_slice
   logic pat_status_rerun_req;
   logic pat_status_rerun_active;
   logic pat_status_record_dropped;
+  logic pat_status_record_discard;
   logic pat_status_ate_active;
   logic seq_unit_active;
   logic seq_decomp_active;
-  logic seq_clk_run;
-  logic seq_clk_stop;
-  logic seq_clk_hold;
-  logic seq_clk_record_block;
-  logic seq_clk_record_room;
-  logic seq_clk_cmd_valid;
+  blh_clk_run_ctrl_t seq_clk_ctrl;
+  blh_pat_cmd_msg_t seq_clk_cmd;
   logic clk_seq_cmd_ready;
-  logic seq_clk_cmd_flush;
-  logic seq_clk_cmd_reseed;
-  logic [PRPG_W-1:0] seq_clk_cmd_seed;
-  logic [3:0] seq_clk_cmd_threshold;
-  logic seq_clk_cmd_weight_en;
-  logic [NUM_TP-1:0] seq_clk_cmd_tp_en;
-  logic [INTERVAL_W-1:0] seq_clk_cmd_interval;
-  logic [PATTERN_W-1:0] seq_clk_cmd_pattern;
-  logic seq_clk_cmd_sig_end;
-  logic seq_clk_cmd_rerun;
-  logic seq_clk_cmd_pass_start;
-  logic clk_seq_idle;
-  logic clk_seq_stopped;
-  logic clk_seq_drained;
-  logic clk_seq_record_stall;
-  logic clk_seq_sig_reserve;
+  blh_clk_run_status_t clk_seq_status;
   logic clk_seq_scan_en;
   logic [NUM_TP-1:0] clk_seq_tp_en;
   logic [NUM_DOMAINS-1:0] clk_seq_cg_en;
@@ -106,22 +87,11 @@ module blh_slice
   logic clk_comp_rerun;
   logic [INTERVAL_W-1:0] clk_comp_interval;
   logic [PATTERN_W-1:0] clk_comp_pattern;
-  logic comp_misr_valid_q1;
-  logic comp_misr_en_q1;
-  logic comp_misr_sig_end_q1;
-  logic comp_misr_rerun_q1;
-  logic [INTERVAL_W-1:0] comp_misr_interval_q1;
-  logic [PATTERN_W-1:0] comp_misr_pattern_q1;
-  logic [NUM_CHANNELS-1:0] comp_misr_lanes_q1;
+  blh_comp_lanes_t comp_misr_lanes_q1;
   blh_ate_beat_t comp_up_ate_out_q2;
 
   logic misr_seq_result_valid;
-  logic misr_seq_result_rerun;
-  logic misr_seq_result_mismatch;
-  logic [INTERVAL_W-1:0] misr_seq_result_interval;
-  logic [PATTERN_W-1:0] misr_seq_result_pattern;
-  logic [MISR_W-1:0] misr_seq_result_signature;
-  logic [MISR_W-1:0] misr_seq_result_expected;
+  blh_sig_result_t misr_seq_result;
   logic misr_seq_golden_take;
   logic [MISR_W-1:0] seq_misr_golden;
 
@@ -153,6 +123,7 @@ module blh_slice
       .guard_freeze    (guard_freeze),
       .phase_ref       (phase_ref),
       .glb_cfg         (fabric_slice_glb_cfg),
+      .run_cfg         (run_cfg),
       .ctrl            (fabric_slice_down.ctrl),
       .part_reset_done (part_reset_done),
       .part_quiesce_ack(part_quiesce_ack),
@@ -210,106 +181,65 @@ module blh_slice
       .pat_status_rerun_req     (pat_status_rerun_req),
       .pat_status_rerun_active  (pat_status_rerun_active),
       .pat_status_record_dropped(pat_status_record_dropped),
+      .pat_status_record_discard(pat_status_record_discard),
       .pat_status_ate_active    (pat_status_ate_active),
       .seq_unit_active          (seq_unit_active),
       .seq_decomp_active        (seq_decomp_active),
-      .seq_clk_run              (seq_clk_run),
-      .seq_clk_stop             (seq_clk_stop),
-      .seq_clk_hold             (seq_clk_hold),
-      .seq_clk_record_block     (seq_clk_record_block),
-      .seq_clk_record_room      (seq_clk_record_room),
-      .seq_clk_cmd_valid        (seq_clk_cmd_valid),
+      .seq_clk_ctrl             (seq_clk_ctrl),
+      .seq_clk_cmd              (seq_clk_cmd),
       .clk_seq_cmd_ready        (clk_seq_cmd_ready),
-      .seq_clk_cmd_flush        (seq_clk_cmd_flush),
-      .seq_clk_cmd_reseed       (seq_clk_cmd_reseed),
-      .seq_clk_cmd_seed         (seq_clk_cmd_seed),
-      .seq_clk_cmd_threshold    (seq_clk_cmd_threshold),
-      .seq_clk_cmd_weight_en    (seq_clk_cmd_weight_en),
-      .seq_clk_cmd_tp_en        (seq_clk_cmd_tp_en),
-      .seq_clk_cmd_interval     (seq_clk_cmd_interval),
-      .seq_clk_cmd_pattern      (seq_clk_cmd_pattern),
-      .seq_clk_cmd_sig_end      (seq_clk_cmd_sig_end),
-      .seq_clk_cmd_rerun        (seq_clk_cmd_rerun),
-      .seq_clk_cmd_pass_start   (seq_clk_cmd_pass_start),
-      .clk_seq_idle             (clk_seq_idle),
-      .clk_seq_stopped          (clk_seq_stopped),
-      .clk_seq_drained          (clk_seq_drained),
-      .clk_seq_record_stall     (clk_seq_record_stall),
-      .clk_seq_sig_reserve      (clk_seq_sig_reserve),
+      .clk_seq_status           (clk_seq_status),
       .misr_seq_result_valid    (misr_seq_result_valid),
-      .misr_seq_result_rerun    (misr_seq_result_rerun),
-      .misr_seq_result_mismatch (misr_seq_result_mismatch),
-      .misr_seq_result_interval (misr_seq_result_interval),
-      .misr_seq_result_pattern  (misr_seq_result_pattern),
-      .misr_seq_result_signature(misr_seq_result_signature),
-      .misr_seq_result_expected (misr_seq_result_expected),
+      .misr_seq_result          (misr_seq_result),
       .misr_seq_golden_take     (misr_seq_golden_take),
       .seq_misr_golden          (seq_misr_golden)
   );
 
   // Clock controller
   blh_clk_ctrl clk_ctrl (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .phase_ref             (phase_ref),
-      .cfg_ate               (run_cfg.mode),
-      .cfg_divider_m1        (run_cfg.divider_m1),
-      .cfg_ratio             (run_cfg.ratio),
-      .cfg_stagger           (run_cfg.stagger),
-      .cfg_pulses            (run_cfg.pulses),
-      .cfg_dead_pre          (run_cfg.dead_pre),
-      .cfg_dead_post         (run_cfg.dead_post),
-      .cfg_chain_len_m1      (run_cfg.chain_len_m1),
-      .cfg_ate_init_cycles   (run_cfg.ate_init_cycles),
-      .seq_clk_run           (seq_clk_run),
-      .seq_clk_stop          (seq_clk_stop),
-      .seq_clk_hold          (seq_clk_hold),
-      .seq_clk_record_block  (seq_clk_record_block),
-      .seq_clk_record_room   (seq_clk_record_room),
-      .seq_clk_cmd_valid     (seq_clk_cmd_valid),
-      .clk_seq_cmd_ready     (clk_seq_cmd_ready),
-      .seq_clk_cmd_flush     (seq_clk_cmd_flush),
-      .seq_clk_cmd_reseed    (seq_clk_cmd_reseed),
-      .seq_clk_cmd_seed      (seq_clk_cmd_seed),
-      .seq_clk_cmd_threshold (seq_clk_cmd_threshold),
-      .seq_clk_cmd_weight_en (seq_clk_cmd_weight_en),
-      .seq_clk_cmd_tp_en     (seq_clk_cmd_tp_en),
-      .seq_clk_cmd_interval  (seq_clk_cmd_interval),
-      .seq_clk_cmd_pattern   (seq_clk_cmd_pattern),
-      .seq_clk_cmd_sig_end   (seq_clk_cmd_sig_end),
-      .seq_clk_cmd_rerun     (seq_clk_cmd_rerun),
-      .seq_clk_cmd_pass_start(seq_clk_cmd_pass_start),
-      .decomp_clk_in_valid   (decomp_clk_in_valid),
-      .decomp_clk_in_data    (decomp_clk_in_data),
-      .clk_decomp_in_pop     (clk_decomp_in_pop),
-      .decomp_clk_mask_ready (decomp_clk_mask_ready),
-      .decomp_clk_out_room   (decomp_clk_out_room),
-      .clk_decomp_out_take   (clk_decomp_out_take),
-      .clk_decomp_out_cancel (clk_decomp_out_cancel),
-      .clk_prpg_step         (clk_prpg_step),
-      .clk_prpg_flush        (clk_prpg_flush),
-      .clk_prpg_clear        (clk_prpg_clear),
-      .clk_prpg_reseed       (clk_prpg_reseed),
-      .clk_prpg_seed         (clk_prpg_seed),
-      .clk_prpg_threshold    (clk_prpg_threshold),
-      .clk_prpg_weight_en    (clk_prpg_weight_en),
-      .clk_prpg_inject       (clk_prpg_inject),
-      .clk_comp_sample       (clk_comp_sample),
-      .clk_comp_misr_en      (clk_comp_misr_en),
-      .clk_comp_sig_end      (clk_comp_sig_end),
-      .clk_comp_ate_out      (clk_comp_ate_out),
-      .clk_comp_first        (clk_comp_first),
-      .clk_comp_rerun        (clk_comp_rerun),
-      .clk_comp_interval     (clk_comp_interval),
-      .clk_comp_pattern      (clk_comp_pattern),
-      .clk_seq_scan_en       (clk_seq_scan_en),
-      .clk_seq_tp_en         (clk_seq_tp_en),
-      .clk_seq_cg_en         (clk_seq_cg_en),
-      .clk_seq_idle          (clk_seq_idle),
-      .clk_seq_stopped       (clk_seq_stopped),
-      .clk_seq_drained       (clk_seq_drained),
-      .clk_seq_record_stall  (clk_seq_record_stall),
-      .clk_seq_sig_reserve   (clk_seq_sig_reserve)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .phase_ref            (phase_ref),
+      .cfg_ate              (run_cfg.mode),
+      .cfg_divider_m1       (run_cfg.divider_m1),
+      .cfg_ratio            (run_cfg.ratio),
+      .cfg_stagger          (run_cfg.stagger),
+      .cfg_pulses           (run_cfg.pulses),
+      .cfg_dead_pre         (run_cfg.dead_pre),
+      .cfg_dead_post        (run_cfg.dead_post),
+      .cfg_se_depth         (run_cfg.se_depth),
+      .cfg_chain_len_m1     (run_cfg.chain_len_m1),
+      .cfg_ate_init_cycles  (run_cfg.ate_init_cycles),
+      .seq_clk_ctrl         (seq_clk_ctrl),
+      .seq_clk_cmd          (seq_clk_cmd),
+      .clk_seq_cmd_ready    (clk_seq_cmd_ready),
+      .decomp_clk_in_valid  (decomp_clk_in_valid),
+      .decomp_clk_in_data   (decomp_clk_in_data),
+      .clk_decomp_in_pop    (clk_decomp_in_pop),
+      .decomp_clk_mask_ready(decomp_clk_mask_ready),
+      .decomp_clk_out_room  (decomp_clk_out_room),
+      .clk_decomp_out_take  (clk_decomp_out_take),
+      .clk_decomp_out_cancel(clk_decomp_out_cancel),
+      .clk_prpg_step        (clk_prpg_step),
+      .clk_prpg_flush       (clk_prpg_flush),
+      .clk_prpg_clear       (clk_prpg_clear),
+      .clk_prpg_reseed      (clk_prpg_reseed),
+      .clk_prpg_seed        (clk_prpg_seed),
+      .clk_prpg_threshold   (clk_prpg_threshold),
+      .clk_prpg_weight_en   (clk_prpg_weight_en),
+      .clk_prpg_inject      (clk_prpg_inject),
+      .clk_comp_sample      (clk_comp_sample),
+      .clk_comp_misr_en     (clk_comp_misr_en),
+      .clk_comp_sig_end     (clk_comp_sig_end),
+      .clk_comp_ate_out     (clk_comp_ate_out),
+      .clk_comp_first       (clk_comp_first),
+      .clk_comp_rerun       (clk_comp_rerun),
+      .clk_comp_interval    (clk_comp_interval),
+      .clk_comp_pattern     (clk_comp_pattern),
+      .clk_seq_scan_en      (clk_seq_scan_en),
+      .clk_seq_tp_en        (clk_seq_tp_en),
+      .clk_seq_cg_en        (clk_seq_cg_en),
+      .clk_seq_status       (clk_seq_status)
   );
 
   // Pattern generator
@@ -371,37 +301,20 @@ module blh_slice
       .part_scan_out        (part_scan_out),
       .decomp_comp_mask     (decomp_comp_mask),
       .comp_decomp_mask_take(comp_decomp_mask_take),
-      .comp_misr_valid_q1   (comp_misr_valid_q1),
-      .comp_misr_en_q1      (comp_misr_en_q1),
-      .comp_misr_sig_end_q1 (comp_misr_sig_end_q1),
-      .comp_misr_rerun_q1   (comp_misr_rerun_q1),
-      .comp_misr_interval_q1(comp_misr_interval_q1),
-      .comp_misr_pattern_q1 (comp_misr_pattern_q1),
       .comp_misr_lanes_q1   (comp_misr_lanes_q1),
       .comp_up_ate_out_q2   (comp_up_ate_out_q2)
   );
 
   // MISR
   blh_misr misr (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .seq_misr_active          (seq_unit_active),
-      .comp_misr_valid_q1       (comp_misr_valid_q1),
-      .comp_misr_en_q1          (comp_misr_en_q1),
-      .comp_misr_sig_end_q1     (comp_misr_sig_end_q1),
-      .comp_misr_rerun_q1       (comp_misr_rerun_q1),
-      .comp_misr_interval_q1    (comp_misr_interval_q1),
-      .comp_misr_pattern_q1     (comp_misr_pattern_q1),
-      .comp_misr_lanes_q1       (comp_misr_lanes_q1),
-      .seq_misr_golden          (seq_misr_golden),
-      .misr_seq_result_valid    (misr_seq_result_valid),
-      .misr_seq_result_rerun    (misr_seq_result_rerun),
-      .misr_seq_result_mismatch (misr_seq_result_mismatch),
-      .misr_seq_result_interval (misr_seq_result_interval),
-      .misr_seq_result_pattern  (misr_seq_result_pattern),
-      .misr_seq_result_signature(misr_seq_result_signature),
-      .misr_seq_result_expected (misr_seq_result_expected),
-      .misr_seq_golden_take     (misr_seq_golden_take)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .seq_misr_active      (seq_unit_active),
+      .comp_misr_lanes_q1   (comp_misr_lanes_q1),
+      .seq_misr_golden      (seq_misr_golden),
+      .misr_seq_result_valid(misr_seq_result_valid),
+      .misr_seq_result      (misr_seq_result),
+      .misr_seq_golden_take (misr_seq_golden_take)
   );
 
   // Partition ports
@@ -424,6 +337,7 @@ module blh_slice
           rerun_req: pat_status_rerun_req,
           rerun_active: pat_status_rerun_active,
           record_dropped: pat_status_record_dropped,
+          record_discard: pat_status_record_discard,
           ate_active: pat_status_ate_active,
           ate_group_base: run_cfg.ate_group_base,
           ate_group_count_log2: run_cfg.ate_group_count_log2,

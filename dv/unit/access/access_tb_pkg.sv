@@ -192,7 +192,7 @@ package access_tb_pkg;
       // Partition windows
       for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
         add(a_window(partition, W_RUN_CTRL), KIND_CFG, 32'h7F7 | (32'(MAX_CHAIN_LEN - 1) << 16), 0);
-        add(a_window(partition, W_TIMING), KIND_CFG, 32'hFF, 32'h11);
+        add(a_window(partition, W_TIMING), KIND_CFG, 32'h3FF, 32'h11);
         value_reset = 0;
         for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
           value_reset |= 32'(1) << (3 * domain);
@@ -477,6 +477,7 @@ package access_tb_pkg;
       cfg.chain_len_m1 = run_ctrl[16+:LEN_W];
       cfg.dead_pre = value[a_window(partition, W_TIMING)][3:0];
       cfg.dead_post = value[a_window(partition, W_TIMING)][7:4];
+      cfg.se_depth = value[a_window(partition, W_TIMING)][9:8];
       for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
         cfg.pulses[domain]  = capture[3*domain+:3];
         cfg.stagger[domain] = value[a_window(partition, W_STAGGER)][4*domain+:4];
@@ -1472,6 +1473,46 @@ package access_tb_pkg;
       end
     endtask
 
+    // Every scan-enable depth reads back and reaches the run registers
+    task automatic test_se_depth();
+      bit [31:0] timing;
+      bit [31:0] data;
+      bit error;
+      bit [RUN_CFG_WORDS*32-1:0] flat;
+      blh_run_cfg_t cfg;
+      blh_snap_status_e status;
+      int partition;
+      $display("[access] TIMING.se_depth read back and snapshot");
+      for (int depth = 0; depth <= 3; depth++) begin
+        partition = (depth == 0) ? NUM_PARTITIONS - 1 : $urandom_range(NUM_PARTITIONS - 1, 0);
+        program_partition(partition, $urandom_range(4, 1), "se_depth");
+        timing = ($urandom & 32'hFFFF_FCFF) | (32'(depth) << 8);
+        apb_write_checked(a_window(partition, W_TIMING), timing, 4'hF, "se_depth");
+        apb.read(a_window(partition, W_TIMING), data, error, 0);
+        check(!error && data == (timing & 32'h3FF), $sformatf(
+              "se_depth: TIMING reads %h expected %h", data, timing & 32'h3FF));
+        snapshot_checked(partition, "se_depth", status);
+        check(status == SNAP_OK, $sformatf("se_depth: snapshot status %s", status.name()));
+        flat = '0;
+        foreach (seen_words[index]) begin
+          if (index < RUN_CFG_WORDS) flat[32*index+:32] = seen_words[index].data;
+        end
+        cfg = blh_run_cfg_t'(flat[RUN_CFG_W-1:0]);
+        check(
+            cfg.se_depth == SE_DEPTH_W'(depth) && cfg.dead_pre == timing[3:0] &&
+              cfg.dead_post == timing[7:4],
+            $sformatf(
+            "se_depth: run registers hold depth %0d dead %h/%h, expected %0d %h/%h",
+            cfg.se_depth,
+            cfg.dead_pre,
+            cfg.dead_post,
+            depth,
+            timing[3:0],
+            timing[7:4]
+            ));
+      end
+    endtask
+
     // Each configuration error, and CONFIG ahead of CRC
     task automatic config_case(int partition, bit [31:0] run_ctrl, bit [31:0] ratio,
                                bit [31:0] capture, bit [31:0] ate, bit good_crc,
@@ -2062,6 +2103,7 @@ package access_tb_pkg;
       test_config_errors();
       test_snapshot_atomic();
       test_snapshot_tap();
+      test_se_depth();
       test_prefetch_interleave();
       test_mixed(16);
       test_warm_reset();

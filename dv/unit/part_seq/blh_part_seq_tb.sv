@@ -2,7 +2,6 @@
 
 module blh_part_seq_tb;
   import blh_pkg::*;
-  import blh_seq_pkg::*;
 
   // Abort-to-reset budget at the ports, and what the central units and the
   // fabric use of it before the sequencer sees the abort
@@ -20,6 +19,8 @@ module blh_part_seq_tb;
   logic phase_ref;
   logic [1:0] phase_count;
   blh_glb_cfg_t glb_cfg;
+  blh_run_cfg_t run_cfg;
+  int unsigned se_depth = 0;
   blh_slice_ctrl_t ctrl;
   logic part_quiesce_ack;
   logic part_reset_done;
@@ -63,12 +64,19 @@ module blh_part_seq_tb;
       .core_rst_n  (core_rst_n)
   );
 
+  // Run configuration with the scan-enable depth under test, every domain 1:1
+  always_comb begin
+    run_cfg = '0;
+    run_cfg.se_depth = SE_DEPTH_W'(se_depth);
+  end
+
   blh_part_seq dut (
       .clk             (clk),
       .rst_n           (core_rst_n),
       .guard_freeze    (guard_freeze),
       .phase_ref       (phase_ref),
       .glb_cfg         (glb_cfg),
+      .run_cfg         (run_cfg),
       .ctrl            (ctrl),
       .part_reset_done (part_reset_done),
       .part_quiesce_ack(part_quiesce_ack),
@@ -104,6 +112,7 @@ module blh_part_seq_tb;
       .clk           (clk),
       .rst_n         (core_rst_n),
       .phase_ref     (phase_ref),
+      .se_depth      (run_cfg.se_depth),
       .seq_scan_start(seq_scan_start),
       .seq_scan_abort(seq_scan_abort),
       .scan_seq_idle (scan_seq_idle),
@@ -143,6 +152,9 @@ module blh_part_seq_tb;
   int reference_age = 0;
   int cg_changes = 0;
   int cg_restores = 0;
+  int reset_rises = 0;
+  int deep_settles = 0;
+  int settle_needed;
 
   function automatic void clear_history();
     hist = '{default: -1};
@@ -175,6 +187,17 @@ module blh_part_seq_tb;
       if (part_ctrl.reset_req && !prev_ctrl.reset_req) begin
         hist.reset_rise = cycle;
         hist.cg_at_reset_rise = int'(part_ctrl.cg_en);
+
+        // Scan cells see scan_en low before any reset, deepest in recovery
+        settle_needed = seq_status.recovering ? SE_DEPTH_MAX + 1 : int'(se_depth) + 1;
+        reset_rises++;
+        if (settle_needed == SE_DEPTH_MAX + 1) deep_settles++;
+        if (hist.scan_last_fall >= 0 && cycle - hist.scan_last_fall < settle_needed)
+          error($sformatf(
+                "reset_req rose %0d cycles after scan_en fell, at least %0d needed",
+                cycle - hist.scan_last_fall,
+                settle_needed
+                ));
       end
       if (part_ctrl.cg_en == '1 && prev_ctrl.cg_en != '1 && part_ctrl.reset_req)
         hist.clocks_on = cycle;
@@ -336,7 +359,20 @@ module blh_part_seq_tb;
 
   // Normal run and port order
   task automatic test_normal_run();
-    $display("--- normal run and port order");
+    for (int depth = SE_DEPTH_MAX; depth >= 0; depth--) begin
+      $display("--- normal run and port order, scan-enable depth %0d", depth);
+      se_depth = depth;
+      normal_run();
+      if (hist.reset_rise - hist.scan_last_fall < depth + 1)
+        error($sformatf(
+              "normal run: reset_req %0d cycles after scan_en fell at depth %0d",
+              hist.reset_rise - hist.scan_last_fall,
+              depth
+              ));
+    end
+  endtask
+
+  task automatic normal_run();
     power_on();
     pulse_ctrl(1, 0, 0, 0);
     expect_result("normal run", RESULT_FAIL);
@@ -553,11 +589,12 @@ module blh_part_seq_tb;
     expect_result("budget abort", RESULT_BUDGET);
 
     // Find the run length, then abort at each cycle of it from each start
-    // phase, once with the default engine and once with long windows and a
-    // deep scan_en pipeline
+    // phase, once with the default engine and no scan-enable pipeline, and
+    // once with long windows, a slow engine and the deepest pipeline
     for (int shape = 0; shape < 2; shape++) begin
       power_on();
       slow_engine = shape == 1;
+      se_depth = (shape == 1) ? SE_DEPTH_MAX : 0;
       pulse_ctrl(1, 0, 0, 0);
       wait_done(seen);
       run_length = hist.end_pulse - hist.quiesce_rise + 8;
@@ -570,6 +607,7 @@ module blh_part_seq_tb;
                shape, 4 * run_length, worst_abort, errors);
     end
     slow_engine = 0;
+    se_depth = 0;
     $display("  worst abort to clamp and reset_req: %0d cycles at the sequencer, %0d at the ports",
              worst_abort, worst_abort + ABORT_TRANSIT);
     $display("  worst abort with clamp high and clocks still on: %0d cycles at the sequencer",
@@ -651,7 +689,8 @@ module blh_part_seq_tb;
   task automatic test_warm_reset();
     int run_length;
     bit seen;
-    $display("--- warm reset in every state");
+    $display("--- warm reset in every state, scan-enable depth %0d", SE_DEPTH_MAX);
+    se_depth = SE_DEPTH_MAX;
     power_on();
     pulse_ctrl(1, 0, 0, 0);
     wait_done(seen);
@@ -670,6 +709,8 @@ module blh_part_seq_tb;
     for (int phase = 0; phase < 8; phase++) begin
       if (!phase_hit[phase]) error($sformatf("warm reset: handshake phase %0d never hit", phase));
     end
+
+    se_depth = 0;
 
     // Warm reset while faulted keeps the partition faulted
     power_on();
@@ -780,6 +821,9 @@ module blh_part_seq_tb;
     $display("--- %0d cg_en changes out of service checked, %0d of them clock restores under reset",
              cg_changes, cg_restores);
     if (cg_restores == 0) error("no clock restore was checked");
+    $display("--- %0d reset_req rises checked against scan_en, %0d of them at the deepest wait",
+             reset_rises, deep_settles);
+    if (deep_settles == 0) error("no reset_req rise waited for the deepest pipeline");
     if (errors == 0) begin
       $display("PASS blh_part_seq_tb (worst abort %0d cycles at the ports, limit %0d)",
                worst_abort + ABORT_TRANSIT, ABORT_LIMIT);

@@ -3,14 +3,15 @@
 module blh_part_seq_tb_engine
   import blh_pkg::*;
 (
-    input  logic            clk,
-    input  logic            rst_n,
-    input  logic            phase_ref,
-    input  logic            seq_scan_start,
-    input  logic            seq_scan_abort,
-    output logic            scan_seq_idle,
-    output blh_slice_done_t scan_seq_done,
-    output blh_part_ctrl_t  scan_seq_ctrl
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             phase_ref,
+    input  logic            [SE_DEPTH_W-1:0] se_depth,
+    input  logic                             seq_scan_start,
+    input  logic                             seq_scan_abort,
+    output logic                             scan_seq_idle,
+    output blh_slice_done_t                  scan_seq_done,
+    output blh_part_ctrl_t                   scan_seq_ctrl
 );
 
   // Run shape, set by the test
@@ -31,6 +32,8 @@ module blh_part_seq_tb_engine
   logic [1:0] phase_q;
   logic [1:0] phase_now;
   bit window_edge;
+  int unsigned scan_on_count;
+  bit cells_ready;
 
   // Open and close windows only where cg_en then moves at the port right
   // after a reference cycle. The port lags window_open by two cycles, so
@@ -38,6 +41,20 @@ module blh_part_seq_tb_engine
   always_ff @(posedge clk) phase_q <= phase_ref ? 2'd1 : phase_q + 2'd1;
   assign phase_now   = phase_ref ? 2'd0 : phase_q;
   assign window_edge = phase_now == 2'd2;
+
+  // Open the first window only once the scan cells, behind the partition's
+  // own pipeline, see scan_en high
+  assign cells_ready = scan_on_count > int'(se_depth) + 1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_on_count <= 0;
+    end else if (!scan_seq_ctrl.scan_en) begin
+      scan_on_count <= 0;
+    end else if (!cells_ready) begin
+      scan_on_count <= scan_on_count + 1;
+    end
+  end
 
   // Run windows until done or stopped. An open window always completes,
   // and scan_en falls through a short pipeline.
@@ -79,7 +96,7 @@ module blh_part_seq_tb_engine
             window_count <= window_count + 1;
           end
         end else if (!(stopping || seq_scan_abort) && cycle + 1 < run_cycles) begin
-          if (window_count + 1 >= gap_cycles && window_edge) begin
+          if (window_count + 1 >= gap_cycles && window_edge && cells_ready) begin
             window_open  <= 1;
             window_count <= 0;
           end else begin

@@ -7,7 +7,6 @@ PART_SEQ_OUT ?= build/part_seq
 PART_SEQ_SRC = rtl/blh_pkg.sv \
 	rtl/common/blh_sync.sv \
 	rtl/common/blh_reset_ctrl.sv \
-	rtl/slice/blh_seq_pkg.sv \
 	rtl/slice/blh_part_guard.sv \
 	rtl/slice/blh_part_seq.sv \
 	rtl/chk/blh_part_seq_chk.sv \

@@ -21,6 +21,7 @@ module blh_clk_ctrl_tb;
   logic [3:0] cfg_dead_post;
   logic [LEN_W-1:0] cfg_chain_len_m1;
   logic [3:0] cfg_ate_init_cycles;
+  logic [SE_DEPTH_W-1:0] cfg_se_depth;
   logic run;
   logic stop;
   logic hold;
@@ -33,6 +34,9 @@ module blh_clk_ctrl_tb;
   logic cmd_sig_end;
   logic cmd_pass_start;
   logic [NUM_TP-1:0] cmd_tp_en;
+  blh_pat_cmd_msg_t cmd;
+  blh_clk_run_ctrl_t run_ctrl;
+  blh_clk_run_status_t run_status;
   logic prpg_step;
   logic prpg_flush;
   logic prpg_reseed;
@@ -49,6 +53,8 @@ module blh_clk_ctrl_tb;
   logic drained;
   logic record_stall;
   logic port_scan_en;
+  logic [SE_DEPTH_MAX-1:0] cell_pipe;
+  logic cell_scan_en;
   logic [NUM_DOMAINS-1:0] port_cg_en;
   logic [NUM_TP-1:0] port_tp_en;
   logic unused_outputs;
@@ -74,68 +80,75 @@ module blh_clk_ctrl_tb;
   int patterns_per_interval;
 
   blh_clk_ctrl dut (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .phase_ref             (phase_ref),
-      .cfg_ate               (cfg_ate),
-      .cfg_divider_m1        (cfg_divider_m1),
-      .cfg_ratio             (cfg_ratio),
-      .cfg_stagger           (cfg_stagger),
-      .cfg_pulses            (cfg_pulses),
-      .cfg_dead_pre          (cfg_dead_pre),
-      .cfg_dead_post         (cfg_dead_post),
-      .cfg_chain_len_m1      (cfg_chain_len_m1),
-      .cfg_ate_init_cycles   (cfg_ate_init_cycles),
-      .seq_clk_run           (run),
-      .seq_clk_stop          (stop),
-      .seq_clk_hold          (hold),
-      .seq_clk_record_block  (1'b0),
-      .seq_clk_record_room   (1'b1),
-      .seq_clk_cmd_valid     (cmd_valid),
-      .clk_seq_cmd_ready     (cmd_ready),
-      .seq_clk_cmd_flush     (cmd_flush),
-      .seq_clk_cmd_reseed    (cmd_reseed),
-      .seq_clk_cmd_seed      (64'h1),
-      .seq_clk_cmd_threshold (4'd0),
-      .seq_clk_cmd_weight_en (1'b0),
-      .seq_clk_cmd_tp_en     (cmd_tp_en),
-      .seq_clk_cmd_interval  (cmd_interval),
-      .seq_clk_cmd_pattern   (cmd_pattern),
-      .seq_clk_cmd_sig_end   (cmd_sig_end),
-      .seq_clk_cmd_rerun     (1'b0),
-      .seq_clk_cmd_pass_start(cmd_pass_start),
-      .decomp_clk_in_valid   (1'b0),
-      .decomp_clk_in_data    ('0),
-      .clk_decomp_in_pop     (),
-      .decomp_clk_mask_ready (1'b1),
-      .decomp_clk_out_room   (1'b1),
-      .clk_decomp_out_take   (),
-      .clk_decomp_out_cancel (),
-      .clk_prpg_step         (prpg_step),
-      .clk_prpg_flush        (prpg_flush),
-      .clk_prpg_clear        (),
-      .clk_prpg_reseed       (prpg_reseed),
-      .clk_prpg_seed         (),
-      .clk_prpg_threshold    (),
-      .clk_prpg_weight_en    (),
-      .clk_prpg_inject       (),
-      .clk_comp_sample       (sample),
-      .clk_comp_misr_en      (sample_misr_en),
-      .clk_comp_sig_end      (sample_sig_end),
-      .clk_comp_ate_out      (),
-      .clk_comp_first        (),
-      .clk_comp_rerun        (),
-      .clk_comp_interval     (sample_interval),
-      .clk_comp_pattern      (sample_pattern),
-      .clk_seq_scan_en       (seq_scan_en),
-      .clk_seq_tp_en         (seq_tp_en),
-      .clk_seq_cg_en         (seq_cg_en),
-      .clk_seq_idle          (idle),
-      .clk_seq_stopped       (stopped),
-      .clk_seq_drained       (drained),
-      .clk_seq_record_stall  (record_stall),
-      .clk_seq_sig_reserve   ()
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .phase_ref            (phase_ref),
+      .cfg_ate              (cfg_ate),
+      .cfg_divider_m1       (cfg_divider_m1),
+      .cfg_ratio            (cfg_ratio),
+      .cfg_stagger          (cfg_stagger),
+      .cfg_pulses           (cfg_pulses),
+      .cfg_dead_pre         (cfg_dead_pre),
+      .cfg_dead_post        (cfg_dead_post),
+      .cfg_se_depth         (cfg_se_depth),
+      .cfg_chain_len_m1     (cfg_chain_len_m1),
+      .cfg_ate_init_cycles  (cfg_ate_init_cycles),
+      .seq_clk_ctrl         (run_ctrl),
+      .seq_clk_cmd          (cmd),
+      .clk_seq_cmd_ready    (cmd_ready),
+      .decomp_clk_in_valid  (1'b0),
+      .decomp_clk_in_data   ('0),
+      .clk_decomp_in_pop    (),
+      .decomp_clk_mask_ready(1'b1),
+      .decomp_clk_out_room  (1'b1),
+      .clk_decomp_out_take  (),
+      .clk_decomp_out_cancel(),
+      .clk_prpg_step        (prpg_step),
+      .clk_prpg_flush       (prpg_flush),
+      .clk_prpg_clear       (),
+      .clk_prpg_reseed      (prpg_reseed),
+      .clk_prpg_seed        (),
+      .clk_prpg_threshold   (),
+      .clk_prpg_weight_en   (),
+      .clk_prpg_inject      (),
+      .clk_comp_sample      (sample),
+      .clk_comp_misr_en     (sample_misr_en),
+      .clk_comp_sig_end     (sample_sig_end),
+      .clk_comp_ate_out     (),
+      .clk_comp_first       (),
+      .clk_comp_rerun       (),
+      .clk_comp_interval    (sample_interval),
+      .clk_comp_pattern     (sample_pattern),
+      .clk_seq_scan_en      (seq_scan_en),
+      .clk_seq_tp_en        (seq_tp_en),
+      .clk_seq_cg_en        (seq_cg_en),
+      .clk_seq_status       (run_status)
   );
+
+  // Pattern command bus
+  assign cmd = '{
+          valid: cmd_valid,
+          cmd: '{
+              flush: cmd_flush,
+              reseed: cmd_reseed,
+              seed: 64'h1,
+              threshold: 4'd0,
+              weight_en: 1'b0,
+              tp_en: cmd_tp_en,
+              interval: cmd_interval,
+              pattern: cmd_pattern,
+              sig_end: cmd_sig_end,
+              rerun: 1'b0,
+              pass_start: cmd_pass_start
+          }
+      };
+
+  // Run control and status
+  assign run_ctrl = '{run: run, stop: stop, hold: hold, record_block: 1'b0, record_room: 1'b1};
+  assign idle = run_status.idle;
+  assign stopped = run_status.stopped;
+  assign drained = run_status.drained;
+  assign record_stall = run_status.record_stall;
 
   // Partition guard output register
   always_ff @(posedge clk) begin
@@ -143,6 +156,17 @@ module blh_clk_ctrl_tb;
     port_cg_en   <= seq_cg_en;
     port_tp_en   <= seq_tp_en;
   end
+
+  // Scan-enable pipeline in the partition, reset with it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cell_pipe <= '0;
+    end else begin
+      cell_pipe <= {cell_pipe[SE_DEPTH_MAX-2:0], port_scan_en};
+    end
+  end
+
+  assign cell_scan_en   = (cfg_se_depth == '0) ? port_scan_en : cell_pipe[cfg_se_depth-1];
 
   assign unused_outputs = ^{sample_interval, sample_pattern, port_tp_en, drained, record_stall};
 
@@ -154,7 +178,7 @@ module blh_clk_ctrl_tb;
   always @(negedge clk) begin
     phase_ref <= ((cycle % 4) == REF_PHASE);
     if (cycle < MAX_CYCLES) begin
-      trace_scan_en[cycle] = port_scan_en;
+      trace_scan_en[cycle] = cell_scan_en;
       trace_cg[cycle] = port_cg_en;
       trace_step[cycle] = prpg_step;
       trace_reseed[cycle] = prpg_step && prpg_reseed;
@@ -334,7 +358,7 @@ module blh_clk_ctrl_tb;
            "%s: %0d shift pulses, expected %0d", name, shifts.size(), (patterns + 1) * length));
     end
 
-    // Measure the overhead at the ports between consecutive loads
+    // Measure the overhead at the scan cells between consecutive loads
     measured_overhead = 0;
     for (
         int pattern = 0; pattern < patterns && shifts.size() == (patterns + 1) * length; pattern++
@@ -343,7 +367,8 @@ module blh_clk_ctrl_tb;
       gap = shifts[(pattern+1)*length] - shifts[pattern*length+length-1] - divider;
       if (gap > measured_overhead) measured_overhead = gap;
     end
-    $display("%s: measured overhead at the ports %0d cycles per pattern", name, measured_overhead);
+    $display("%s: measured overhead at the scan cells %0d cycles per pattern", name,
+             measured_overhead);
 
     // Step strobes lead each shift pulse by the pattern generator depth
     for (int index = 0; index < shifts.size(); index++) begin
@@ -544,6 +569,7 @@ module blh_clk_ctrl_tb;
     phase_ref = 1'b0;
     cfg_ate = 1'b0;
     cfg_ate_init_cycles = '0;
+    cfg_se_depth = '0;
     run = 1'b0;
     stop = 1'b0;
     hold = 1'b0;
@@ -559,17 +585,21 @@ module blh_clk_ctrl_tb;
     pushed = 0;
     patterns_per_interval = 1;
 
-    // Overhead target configuration
+    // Overhead target configuration at every scan-enable depth, with the
+    // scan_en checks made at the scan cells
     cfg_divider_m1 = 3'd1;
     cfg_dead_pre = 4'd1;
     cfg_dead_post = 4'd1;
     cfg_chain_len_m1 = LEN_W'(15);
     set_domains(0, 2, 1'b1);
-    run_case("target", 6, 3, 1'b0);
-    $display("clk_ctrl: target overhead %0d cycles at the ports (limit %0d, timing rules %0d)",
-             measured_overhead, OVERHEAD_TARGET, worst_overhead);
-    if (measured_overhead > OVERHEAD_TARGET || measured_overhead != worst_overhead) begin
-      fail("target overhead");
+    for (int depth = 0; depth <= SE_DEPTH_MAX; depth++) begin
+      cfg_se_depth = SE_DEPTH_W'(depth);
+      run_case($sformatf("target depth %0d", depth), 6, 3, 1'b0);
+      $display("clk_ctrl: depth %0d target overhead %0d cycles (limit %0d, timing rules %0d)",
+               depth, measured_overhead, OVERHEAD_TARGET, worst_overhead);
+      if (measured_overhead > OVERHEAD_TARGET || measured_overhead != worst_overhead) begin
+        fail($sformatf("target overhead at depth %0d", depth));
+      end
     end
 
     // Ratioed domains with random pulses, stagger and dead time
@@ -586,10 +616,13 @@ module blh_clk_ctrl_tb;
       cfg_dead_pre = 4'($urandom_range(15));
       cfg_dead_post = 4'($urandom_range(15));
       cfg_chain_len_m1 = LEN_W'($urandom_range(6));
-      run_case($sformatf("random%0d", trial), 6, 2, 1'b0);
+      cfg_se_depth = SE_DEPTH_W'($urandom_range(SE_DEPTH_MAX));
+      run_case($sformatf("random%0d depth %0d", trial, cfg_se_depth), 6, 2, 1'b0);
     end
 
-    // Shortest patterns: divider 1, no dead time, no capture pulses
+    // Shortest patterns: divider 1, no dead time, no capture pulses, and the
+    // deepest pipeline
+    cfg_se_depth = SE_DEPTH_W'(SE_DEPTH_MAX);
     cfg_divider_m1 = 3'd0;
     cfg_dead_pre = 4'd0;
     cfg_dead_post = 4'd0;
@@ -598,6 +631,7 @@ module blh_clk_ctrl_tb;
     run_case("shortest", 8, 8, 1'b0);
 
     // Hold in mid-run
+    cfg_se_depth = SE_DEPTH_W'(2);
     cfg_divider_m1 = 3'd3;
     cfg_dead_pre = 4'd2;
     cfg_dead_post = 4'd1;

@@ -30,6 +30,7 @@ module blh_compactor_tb;
   logic [INTERVAL_W-1:0] interval_q1;
   logic [PATTERN_W-1:0] pattern_q1;
   logic [NUM_CHANNELS-1:0] lanes_q1;
+  blh_comp_lanes_t comp_lanes_q1;
   blh_ate_beat_t ate_beat;
   logic [63:0] golden;
   logic result_valid;
@@ -38,6 +39,7 @@ module blh_compactor_tb;
   logic [INTERVAL_W-1:0] result_interval;
   logic [PATTERN_W-1:0] result_pattern;
   logic [63:0] result_signature;
+  blh_sig_result_t result;
 
   logic [NUM_CHANNELS-1:0] expected_lanes[$];
   logic [NUM_CHANNELS-1:0] expected_beats[$];
@@ -67,37 +69,34 @@ module blh_compactor_tb;
       .part_scan_out        (scan_out),
       .decomp_comp_mask     (next_mask),
       .comp_decomp_mask_take(mask_take),
-      .comp_misr_valid_q1   (valid_q1),
-      .comp_misr_en_q1      (misr_en_q1),
-      .comp_misr_sig_end_q1 (sig_end_q1),
-      .comp_misr_rerun_q1   (rerun_q1),
-      .comp_misr_interval_q1(interval_q1),
-      .comp_misr_pattern_q1 (pattern_q1),
-      .comp_misr_lanes_q1   (lanes_q1),
+      .comp_misr_lanes_q1   (comp_lanes_q1),
       .comp_up_ate_out_q2   (ate_beat)
   );
 
   blh_misr misr (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .seq_misr_active          (active),
-      .comp_misr_valid_q1       (valid_q1),
-      .comp_misr_en_q1          (misr_en_q1),
-      .comp_misr_sig_end_q1     (sig_end_q1),
-      .comp_misr_rerun_q1       (rerun_q1),
-      .comp_misr_interval_q1    (interval_q1),
-      .comp_misr_pattern_q1     (pattern_q1),
-      .comp_misr_lanes_q1       (lanes_q1),
-      .seq_misr_golden          (golden),
-      .misr_seq_result_valid    (result_valid),
-      .misr_seq_result_rerun    (result_rerun),
-      .misr_seq_result_mismatch (result_mismatch),
-      .misr_seq_result_interval (result_interval),
-      .misr_seq_result_pattern  (result_pattern),
-      .misr_seq_result_signature(result_signature),
-      .misr_seq_result_expected (),
-      .misr_seq_golden_take     ()
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .seq_misr_active      (active),
+      .comp_misr_lanes_q1   (comp_lanes_q1),
+      .seq_misr_golden      (golden),
+      .misr_seq_result_valid(result_valid),
+      .misr_seq_result      (result),
+      .misr_seq_golden_take ()
   );
+
+  // Fields of the lane and result buses
+  assign valid_q1 = comp_lanes_q1.valid;
+  assign misr_en_q1 = comp_lanes_q1.misr_en;
+  assign sig_end_q1 = comp_lanes_q1.sig_end;
+  assign rerun_q1 = comp_lanes_q1.rerun;
+  assign interval_q1 = comp_lanes_q1.interval;
+  assign pattern_q1 = comp_lanes_q1.pattern;
+  assign lanes_q1 = comp_lanes_q1.lanes;
+  assign result_rerun = result.rerun;
+  assign result_mismatch = result.mismatch;
+  assign result_interval = result.interval;
+  assign result_pattern = result.pattern;
+  assign result_signature = result.signature;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
