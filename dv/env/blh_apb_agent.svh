@@ -9,6 +9,7 @@ class blh_apb_agent;
   bit strict_waits = 1;
   int unsigned hold_limit = 20000;
   int unsigned transfers;
+  int unsigned last_waits;
 
   // Serialize the test threads that share the port
   protected semaphore port = new(1);
@@ -29,12 +30,15 @@ class blh_apb_agent;
 
   // Run one transfer; inputs change at the falling edge
   task transfer(bit write, bit [15:0] addr, bit [31:0] wdata, bit [3:0] strb,
-                output bit [31:0] rdata, output bit error, input bit idle = 1);
+                output bit [31:0] rdata, output bit error, input bit idle = 1,
+                input bit at_once = 0);
     int unsigned waits;
     int unsigned expected;
     port.get(1);
     if (idle) repeat ($urandom % (max_idle + 1)) @(negedge vif.clk);
-    @(negedge vif.clk);
+
+    // Start in the current cycle when the caller is already at a falling edge
+    if (!at_once) @(negedge vif.clk);
     vif.PSEL = 1'b1;
     vif.PENABLE = 1'b0;
     vif.PWRITE = write;
@@ -70,6 +74,7 @@ class blh_apb_agent;
                          ));
     end
     transfers++;
+    last_waits = waits;
     @(negedge vif.clk);
     vif.PSEL = 1'b0;
     vif.PENABLE = 1'b0;
