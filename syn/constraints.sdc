@@ -27,6 +27,9 @@ foreach port [all_inputs -no_clocks] {
 set clk_outputs {}
 set tck_outputs {}
 foreach port [all_outputs] {
+  if {[get_full_name $port] eq "tdo_en"} {
+    continue
+  }
   if {[lsearch -exact $tap_output_names [get_full_name $port]] >= 0} {
     lappend tck_outputs $port
   } else {
@@ -43,3 +46,14 @@ foreach {clock period inputs outputs} [list clk $clk_period $clk_inputs $clk_out
   set_output_delay -clock $clock -max [expr {0.33 * $period}] $outputs
   set_output_delay -clock $clock -min [expr {-0.01 * $period}] $outputs
 }
+
+# tdo_en drives the enable of the TDO pad, not a clk data pin. It leaves the
+# same falling-edge flop stage as tdo and must turn the driver on before the
+# board samples TDO at the next rising tck edge, so it takes the TAP budget.
+set_output_delay -clock tck -max [expr {0.33 * $tck_period}] [get_ports tdo_en]
+set_output_delay -clock tck -min [expr {-0.01 * $tck_period}] [get_ports tdo_en]
+
+# trst_n asserts asynchronously and is released while TMS is held high, as
+# IEEE 1149.1 asks of the board. Every TCK flop then keeps its reset value
+# through the release edge, so the release needs no recovery or removal check.
+set_false_path -from [get_ports trst_n]
