@@ -31,6 +31,7 @@ package blh_top_env_pkg;
   `include "blh_ate_agent.svh"
   `include "blh_top_scoreboard.svh"
   `include "blh_top_run.svh"
+  `include "blh_top_rand_cfg.svh"
   `include "blh_sample_capture_model.svh"
   `include "blh_top_env.svh"
   `include "blh_top_tests.svh"

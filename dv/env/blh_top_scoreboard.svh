@@ -16,6 +16,8 @@ class blh_top_scoreboard;
   int unsigned shift_errors[PARTS];
   bit keep_unloads[PARTS];
   bit aborted[PARTS];
+  // Set once the run has been told to end; scan_in is not compared after it
+  bit ending[PARTS];
   longint unsigned aborted_at[PARTS];
   // Cycles an abort input may take to reach the slice's pulse generation
   int unsigned abort_latency = 4;
@@ -40,6 +42,8 @@ class blh_top_scoreboard;
   int unsigned budget_settle = 96;
   int unsigned budget_errors;
   longint unsigned peak_activity;
+  longint unsigned last_activity;
+  longint unsigned last_allowed;
   longint unsigned cycle;
 
   function new(virtual blh_part_if vif);
@@ -54,6 +58,7 @@ class blh_top_scoreboard;
     shift_index[p] = 0;
     keep_unloads[p] = keep;
     aborted[p] = 0;
+    ending[p] = 0;
     unloads[p].delete();
   endfunction
 
@@ -85,7 +90,11 @@ class blh_top_scoreboard;
 
   // Record a BUDGET write; the old value stays allowed while holds settle
   function void budget_write(longint unsigned value);
-    budget_grace = (budget_now > value) ? budget_now : value;
+    // A second decrease before the first has settled keeps the older ceiling
+    if (cycle - budget_written >= budget_settle || budget_grace < budget_now) begin
+      budget_grace = budget_now;
+    end
+    if (value > budget_grace) budget_grace = value;
     budget_now = value;
     budget_written = cycle;
   endfunction
@@ -115,6 +124,8 @@ class blh_top_scoreboard;
     // Sum the costs of shifting partitions against the budget
     if (activity > peak_activity) peak_activity = activity;
     allowed = (cycle - budget_written < budget_settle) ? budget_grace : budget_now;
+    last_activity = activity;
+    last_allowed = allowed;
     if (budget_check && activity > allowed) begin
       budget_errors++;
       blh_top_log::error($sformatf("shift activity %0d above the budget %0d", activity, allowed));
@@ -154,6 +165,10 @@ class blh_top_scoreboard;
     end
     if (keep_unloads[p]) unloads[p].push_back(vif.scan_out[p]);
     shift_index[p]++;
+
+    // A window already open when the abort exit starts completes with scan_in
+    // at 0, and the reset that follows discards what it shifted
+    if (ending[p]) return;
     if (index >= expected[p].shifts.size()) begin
       if (index == expected[p].shifts.size()) begin
         blh_top_log::error($sformatf(

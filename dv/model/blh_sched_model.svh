@@ -66,7 +66,13 @@ class blh_sched_world;
   longint unsigned admit_due_age;
   longint unsigned refuse_due_age;
   longint unsigned hold_due_age;
+  // Cycles since each partition could last be refused for budget; a burst
+  // of ends leaves one per cycle, so a refusal can be reported that late
+  longint unsigned refusable_age[];
   blh_sched_input unseen[$];
+  // Partition whose own state refused the last admission or resume, -1 if
+  // none; not part of the state
+  int blocker = -1;
 
   function new(int unsigned parts);
     this.parts = parts;
@@ -90,6 +96,8 @@ class blh_sched_world;
     run_class = new[parts];
     hold_age = new[parts];
     cancel_age = new[parts];
+    refusable_age = new[parts];
+    foreach (refusable_age[p]) refusable_age[p] = '1;
     budget = 'hFFFF;
     enforced = 'hFFFF;
     hold_limit = 64'hFFFF_FFFF;
@@ -123,6 +131,7 @@ class blh_sched_world;
     copy.admit_due_age = admit_due_age;
     copy.refuse_due_age = refuse_due_age;
     copy.hold_due_age = hold_due_age;
+    copy.refusable_age = refusable_age;
     copy.unseen = unseen;
   endfunction
 
@@ -278,6 +287,7 @@ class blh_sched_world;
 
   // Reason why the DUT may not admit p now, '' if it may
   function string admit_error(int unsigned p);
+    blocker = -1;
     if (!pending[p]) return "not pending";
     if (running[p]) return "already admitted";
     if (faulted[p] || recovering[p] || recover_due[p]) return "faulted or recovering";
@@ -288,6 +298,7 @@ class blh_sched_world;
     if (counted() + cost[p] > enforced) return "does not fit the budget";
     for (int unsigned q = 0; q < parts; q++) begin
       if (q != p && contender(q) && pending_rank(q) < pending_rank(p)) begin
+        blocker = q;
         return $sformatf("partition %0d has priority", q);
       end
       if (resumable(
@@ -297,6 +308,7 @@ class blh_sched_world;
           ) <= pending_rank(
               p
           ) && (!stopped[q] || counted() + run_cost[q] <= enforced)) begin
+        blocker = q;
         return $sformatf("held run %0d resumes first", q);
       end
     end
@@ -323,7 +335,12 @@ class blh_sched_world;
     bit refuse_due = 0;
     for (int unsigned p = 0; p < parts; p++) begin
       if (admit_error(p) == "") admit_due = 1;
-      if (pending[p] && !running[p] && !update_mask[p] && cost[p] > budget) refuse_due = 1;
+      if (pending[p] && !running[p] && !update_mask[p] && cost[p] > budget) begin
+        refuse_due = 1;
+        refusable_age[p] = 0;
+      end else if (refusable_age[p] != '1) begin
+        refusable_age[p]++;
+      end
     end
     admit_due_age  = admit_due ? admit_due_age + 1 : 0;
     refuse_due_age = refuse_due ? refuse_due_age + 1 : 0;
@@ -351,6 +368,7 @@ class blh_sched_world;
   endfunction
 
   function string resume_error(int unsigned p);
+    blocker = -1;
     if (!running[p] || !held[p]) return "not held";
     if (decrease_pending()) return "budget decrease pending";
     if (stopped[p] && counted() + run_cost[p] > enforced) return "does not fit the budget";
@@ -363,6 +381,7 @@ class blh_sched_world;
           ) < run_rank(
               p
           ) && (!stopped[q] || counted() + run_cost[q] <= enforced)) begin
+        blocker = q;
         return $sformatf("held run %0d has priority", q);
       end
     end
@@ -415,6 +434,7 @@ class blh_sched_world;
     end
     if (result == 2 && cancel_due[p]) return "";
     if (result == 3 && pending[p] && cost[p] > budget) return "";
+    if (result == 3 && refusable_age[p] <= parts + 8) return "";
     if ((faulted[p] || recovering[p] || recover_due[p]) && (result == 7 || result == 8)) return "";
     return "no cancelled request or budget refusal to end";
   endfunction
@@ -438,6 +458,7 @@ class blh_sched_world;
       report_pending[p] = 1;
       recover_due[p] = 0;
     end
+    if (!admitted && result == 3) refusable_age[p] = '1;
     settle();
   endfunction
 endclass
@@ -675,11 +696,25 @@ class blh_sched_model;
   // Worlds that may have seen some of their unseen inputs. Inputs of one
   // stream reach the DUT in order, so each stream contributes a prefix.
   protected function void expand(blh_sched_world world, ref blh_sched_world out[$]);
+    bit relevant[] = new[STREAMS + parts];
+    foreach (relevant[i]) relevant[i] = 1;
+    expand_streams(world, relevant, out);
+  endfunction
+
+  // As expand, with the streams not marked relevant left unseen. Leaving a
+  // stream unseen keeps every later outcome open, because its inputs are
+  // applied by force_seen or by the next expansion that needs them.
+  protected function void expand_streams(blh_sched_world world, bit relevant[],
+                                         ref blh_sched_world out[$]);
     int unsigned stream_size[] = new[STREAMS + parts];
     int unsigned rank[$];
     longint unsigned combinations = 1;
     foreach (stream_size[i]) stream_size[i] = 0;
-    foreach (world.unseen[j]) rank.push_back(stream_size[world.unseen[j].stream]++);
+    foreach (world.unseen[j]) begin
+      int unsigned stream = world.unseen[j].stream;
+      rank.push_back(stream_size[stream]);
+      if (relevant[stream]) stream_size[stream]++;
+    end
     foreach (stream_size[i]) combinations *= stream_size[i] + 1;
     if (combinations > max_expand) begin
       overflows++;
@@ -697,7 +732,7 @@ class blh_sched_model;
       end
       variant.push_back(world.copy());
       foreach (world.unseen[j]) begin
-        if (rank[j] < prefix[world.unseen[j].stream]) begin
+        if (relevant[world.unseen[j].stream] && rank[j] < prefix[world.unseen[j].stream]) begin
           blh_sched_world extra[$];
           foreach (variant[v]) variant[v].apply(world.unseen[j], extra);
           foreach (extra[e]) variant.push_back(extra[e]);
@@ -708,6 +743,62 @@ class blh_sched_model;
       foreach (variant[v]) begin
         variant[v].unseen = keep;
         out.push_back(variant[v]);
+      end
+    end
+  endfunction
+
+  // Streams whose inputs change the counted sum
+  function void counted_streams(ref bit relevant[]);
+    relevant = new[STREAMS + parts];
+    foreach (relevant[i]) relevant[i] = 0;
+    relevant[7] = 1;
+  endfunction
+
+  // Streams an event of p depends on. With per-partition streams, another
+  // partition's requests and aborts matter only to an admission or resume
+  // that it blocks, which resolve_blockers tries separately, so the number
+  // of variants no longer grows with the partitions that have inputs in
+  // flight.
+  protected function void event_streams(int unsigned p, ref bit relevant[]);
+    relevant = new[STREAMS + parts];
+    foreach (relevant[i]) relevant[i] = !strict_order || i < STREAMS || i == STREAMS + p;
+  endfunction
+
+  // Accept an admission or resume of p in world, or in the worlds where the
+  // DUT has already seen inputs of the partition that blocks it
+  protected function void resolve_blockers(bit resume, int unsigned p, blh_sched_world world,
+                                           int unsigned depth, ref blh_sched_world accepted[$],
+                                           ref string reason);
+    string error;
+    int unsigned stream;
+    int unsigned count = 0;
+    error = resume ? world.resume_error(p) : world.admit_error(p);
+    if (error == "") begin
+      accepted.push_back(world);
+      return;
+    end
+    reason = error;
+    if (!strict_order || world.blocker < 0 || depth >= parts) return;
+    stream = STREAMS + world.blocker;
+    foreach (world.unseen[j]) if (world.unseen[j].stream == stream) count++;
+    for (int unsigned prefix = 1; prefix <= count; prefix++) begin
+      blh_sched_world variant[$];
+      blh_sched_input keep[$];
+      int unsigned rank = 0;
+      variant.push_back(world.copy());
+      foreach (world.unseen[j]) begin
+        if (world.unseen[j].stream == stream && rank < prefix) begin
+          blh_sched_world extra[$];
+          foreach (variant[v]) variant[v].apply(world.unseen[j], extra);
+          foreach (extra[e]) variant.push_back(extra[e]);
+        end else begin
+          keep.push_back(world.unseen[j]);
+        end
+        if (world.unseen[j].stream == stream) rank++;
+      end
+      foreach (variant[v]) begin
+        variant[v].unseen = keep;
+        resolve_blockers(resume, p, variant[v], depth + 1, accepted, reason);
       end
     end
   endfunction
@@ -726,14 +817,19 @@ class blh_sched_model;
                                          bit admitted = 0);
     blh_sched_world accepted[$];
     blh_sched_world all[$];
+    blh_sched_world late[$];
+    bit relevant[];
     string reason = "";
-    foreach (worlds[i]) expand(worlds[i], all);
+    event_streams(p, relevant);
+    foreach (worlds[i]) expand_streams(worlds[i], relevant, all);
     foreach (all[i]) begin
       string error;
       case (kind)
-        OUT_ADMIT: error = all[i].admit_error(p);
+        OUT_ADMIT, OUT_RESUME: begin
+          resolve_blockers(kind == OUT_RESUME, p, all[i], 0, accepted, reason);
+          continue;
+        end
         OUT_HOLD: error = all[i].hold_error(p);
-        OUT_RESUME: error = all[i].resume_error(p);
         OUT_START: error = all[i].start_error(p);
         OUT_BUDGET_ABORT: error = all[i].budget_abort_error(p, slack);
         default: error = all[i].end_error(p, result, admitted, slack);
@@ -753,9 +849,20 @@ class blh_sched_model;
         OUT_RESUME: accepted[i].resume(p);
         OUT_START: accepted[i].started[p] = 1;
         OUT_BUDGET_ABORT: accepted[i].budget_ending[p] = 1;
-        default: accepted[i].finish(p, result, admitted);
+        default: begin
+          // A late refusal may have ended the requests before a newer one
+          // that now keeps p pending, so keep that outcome too
+          if (!admitted && result == 3 && accepted[i].pending[p] &&
+              accepted[i].cost[p] <= accepted[i].budget) begin
+            blh_sched_world kept = accepted[i].copy();
+            kept.refusable_age[p] = '1;
+            late.push_back(kept);
+          end
+          accepted[i].finish(p, result, admitted);
+        end
       endcase
     end
+    foreach (late[i]) accepted.push_back(late[i]);
     worlds = merge(accepted);
     if (reason == "") return "";
     return $sformatf("cycle %0d partition %0d %s: %s", cycle, p, kind.name(), reason);

@@ -43,9 +43,11 @@ class sched_model_view extends blh_sched_model_pkg::blh_sched_model;
     end
     // Inputs not yet forced into the model may already act in the scheduler
     if (counted < low || counted > high) begin
+      bit relevant[];
+      counted_streams(relevant);
       foreach (worlds[i]) begin
         blh_sched_world variants[$];
-        expand(worlds[i], variants);
+        expand_streams(worlds[i], relevant, variants);
         foreach (variants[v]) begin
           if (variants[v].counted() < low) low = variants[v].counted();
           if (variants[v].counted() > high) high = variants[v].counted();
@@ -73,14 +75,16 @@ class sched_model_view extends blh_sched_model_pkg::blh_sched_model;
 
   function void dump();
     foreach (worlds[i]) begin
-      $display("    state %0d: hash %h counted %0d unseen %0d", i, worlds[i].hash(),
-               worlds[i].counted(), worlds[i].unseen.size());
+      $display("    state %0d: hash %h counted %0d budget %0d enforced %0d unseen %0d", i,
+               worlds[i].hash(), worlds[i].counted(), worlds[i].budget, worlds[i].enforced,
+               worlds[i].unseen.size());
       for (int unsigned p = 0; p < parts; p++) begin
         $display(
-            "      p%0d pending %0d/%0d running %0d started %0d held %0d stopped %0d report %0d",
+            "      p%0d pending %0d/%0d running %0d started %0d held %0d stopped %0d report %0d cost %0d mask %0d refusable %0d",
             p, worlds[i].pending[p], worlds[i].pending_class[p], worlds[i].running[p],
             worlds[i].started[p], worlds[i].held[p], worlds[i].stopped[p],
-            worlds[i].report_pending[p]);
+            worlds[i].report_pending[p], worlds[i].cost[p], worlds[i].update_mask[p],
+            worlds[i].refusable_age[p]);
       end
       foreach (worlds[i].unseen[j]) begin
         $display("      unseen %s p%0d value %0d cycle %0d", worlds[i].unseen[j].kind.name(),
@@ -171,7 +175,9 @@ class sched_scoreboard;
     this.vif = vif;
     this.knobs = knobs;
     trace_on = $value$plusargs("trace=%d", trace_part);
-    model_latency = 6;
+    // A request can reach a decision of the large build's scheduler more
+    // than six cycles after the ports, so allow ten there
+    model_latency = (P > 4) ? 10 : 6;
     decision_lag = (P > 4) ? 6 : 8;
     lag_accepts = 0;
     model_errors = 0;
@@ -232,6 +238,19 @@ class sched_scoreboard;
     if ((reason != "") && (result == RESULT_BUDGET) && admitted && allowed) begin
       lag_accepts++;
       return "";
+    end
+
+    // A refusal is decided on the inputs of a few cycles before it shows, and
+    // an admission decided later may already have acted on a newer budget
+    if ((reason != "") && (result == RESULT_BUDGET) && !admitted) begin
+      foreach (lagged[i]) begin
+        blh_sched_model_pkg::blh_sched_model trial;
+        trial = lagged[i].copy();
+        if (trial.on_end(p, result, 0) == "") begin
+          lag_accepts++;
+          return "";
+        end
+      end
     end
     return reason;
   endfunction
@@ -685,6 +704,7 @@ class sched_scoreboard;
     if (cfg.budget != cfg_prev.budget) begin
       foreach (lagged[i]) lagged[i].budget_write(cfg.budget);
       model.budget_write(cfg.budget);
+      if (trace_on) $display("  trace [%0d] budget %0d", cycle, cfg.budget);
     end
     if (cfg.hold_limit != cfg_prev.hold_limit) begin
       foreach (lagged[i]) lagged[i].hold_limit_write(cfg.hold_limit);

@@ -7,7 +7,6 @@ module blh_sched_tb;
 
   localparam int unsigned UP_STAGES = FABRIC_STAGES + 1;
   localparam int unsigned P = NUM_PARTITIONS;
-  localparam int unsigned RANDOM_PARTS = 4;
 
   logic clk;
   blh_sched_if vif (.clk(clk));
@@ -62,8 +61,6 @@ module blh_sched_tb;
     sched_test   test;
     int unsigned seed;
     int unsigned failures;
-    int unsigned window;
-    int unsigned shift;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
@@ -77,22 +74,22 @@ module blh_sched_tb;
     test.reset(1'b1);
     test.default_config();
 
-    // The model keeps every state the scheduler may be in, which grows
-    // steeply with the number of partitions that have requests in flight.
-    // Give random traffic a window of at most RANDOM_PARTS partitions,
-    // moved along for each phase so that every partition takes part.
-    window = (P > RANDOM_PARTS) ? RANDOM_PARTS : P;
-    shift  = (P > RANDOM_PARTS) ? RANDOM_PARTS - 1 : 0;
-
-    test.use_partitions(0, window);
+    // Random traffic goes to every partition in every phase
+    // Long runs in the first phase, so that every partition is busy at once
+    test.use_partitions(0, P);
+    test.knobs.run_min = 200;
+    test.knobs.run_max = 800;
     test.random_traffic("random requests", 8000, 0, 0);
     test.drain("random requests");
+    test.knobs.run_min = 30;
+    test.knobs.run_max = 200;
+    test.expect_true(test.peak_busy == P, $sformatf(
+                     "random requests: at most %0d partitions busy at once, expected all %0d",
+                     test.peak_busy, P));
 
-    test.use_partitions(shift, window);
     test.random_traffic("random with budget writes", 10000, 1, 2);
     test.drain("random with budget writes");
 
-    test.use_partitions(2 * shift, window);
     test.knobs.crc_percent = 15;
     test.knobs.config_percent = 15;
     test.knobs.ready_percent = 20;
@@ -106,18 +103,15 @@ module blh_sched_tb;
     test.knobs.snap_delay_min = 2;
     test.knobs.snap_delay_max = 20;
 
-    test.use_partitions(3 * shift, window);
     test.knobs.stop_delay_max = 30;
     test.knobs.reset_timeout_percent = 5;
     test.random_traffic("holds, resumes and faults", 10000, 5, 1);
     test.drain("holds, resumes and faults");
     test.knobs.stop_delay_max = 8;
 
-    test.use_partitions(4 * shift, window);
     test.random_traffic("reset in mid-traffic", 3000, 2, 2);
     test.reset(1'b1);
     test.default_config();
-    test.use_partitions(5 * shift, window);
     test.random_traffic("after reset", 5000, 2, 2);
     test.drain("after reset");
     test.use_partitions(0, P);

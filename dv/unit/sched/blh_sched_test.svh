@@ -10,6 +10,7 @@ class sched_test;
   int unsigned errors;
   int unsigned checks;
   bit agents_on;
+  int unsigned peak_busy;
 
   function new(virtual blh_sched_if vif);
     this.vif = vif;
@@ -198,6 +199,15 @@ class sched_test;
     end
   endfunction
 
+  // Count the partitions with a run in progress
+  function void note_busy();
+    int unsigned busy = 0;
+    for (int unsigned p = 0; p < P; p++) begin
+      if (slices[p].state != sched_slice_stub::SLICE_IDLE) busy++;
+    end
+    if (busy > peak_busy) peak_busy = busy;
+  endfunction
+
   // Random traffic from every active source
   task random_traffic(string name, int unsigned length, int unsigned budget_percent,
                       int unsigned abort_percent);
@@ -243,6 +253,7 @@ class sched_test;
         vif.cfg.timer_period <= draw(0, 1) ? 32'(draw(200, 2000)) : '0;
       end
       @(posedge vif.clk);
+      note_busy();
 
       // Stop once the model has dropped states, since it checks no more
       if (scoreboard.model.overflows != 0) begin
@@ -258,6 +269,8 @@ class sched_test;
     vif.sm_test_req <= '0;
     vif.sm_abort <= '0;
     vif.cmd <= '0;
+    $display("[%0d] %s: at most %0d partitions busy at once, at most %0d model states",
+             scoreboard.cycle, name, peak_busy, scoreboard.model.peak_worlds);
   endtask
 
   // Budget 10, A and B of cost 5 running, C of cost 4 pending, budget to 6
