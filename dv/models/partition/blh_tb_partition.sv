@@ -183,11 +183,12 @@ module blh_tb_partition
         .neighbour_errors(neighbour_errors)
     );
 
-    // Check the loaded flops against the shifted bits
+    // Check the loaded flops against the shifted bits. A split shift after an
+    // abort leaves the domains' chains apart, so that load is not checked.
     always_ff @(posedge clk or negedge por_n) begin
       if (!por_n) begin
         load_errors <= 0;
-      end else if (scan_en_q && !cell_scan_en && (shift_count_q >= len)) begin
+      end else if (scan_en_q && !cell_scan_en && (shift_count_q >= len) && !split_shift_q) begin
         for (int unsigned c = 0; c < NUM_CHAINS; c++) begin
           if (((flops[c] ^ load_q[c]) & len_mask) != '0) begin
             load_errors <= load_errors + 1;
