@@ -42,7 +42,7 @@ SEED ?= 1
 
 NUM_CORES ?= $(shell nproc)
 # Mutant rows that survive today, each listed in the README's known issues
-KNOWN_SURVIVORS ?= M03,M12,M22,M23,M26,M27,M28,M29
+KNOWN_SURVIVORS ?= M27
 
 # Mutant rows run against the tests of units whose own tests pass
 MUTANT_TESTS ?= test-access-small,test-diag-small,test-fabric-small,test-part-seq-small,test-sched-small,test-slice SLICE_BUILDS=small
@@ -92,6 +92,13 @@ $(ELAB): elab-%:
 mutants:
 	python3 scripts/mutants.py run --tests "$(MUTANT_TESTS)" --known "$(KNOWN_SURVIVORS)"
 
+# Run only the rows proved equivalent with eqy
+MUTANT_PROOF_OUT ?= $(BUILD_DIR)/mutant-proofs
+
+.PHONY: mutant-proofs
+mutant-proofs:
+	python3 scripts/mutants.py run --jobs 2 --work $(MUTANT_PROOF_OUT)
+
 # Synthesize each build with the OpenROAD flow, stopping after synthesis
 synth: $(SYNTH)
 
@@ -99,6 +106,33 @@ $(SYNTH): synth-%:
 	@if [[ -z "$(FLOW_HOME)" ]]; then echo "synth: FLOW_HOME is not set"; exit 1; fi
 	TMPDIR=/tmp $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  BLH_BUILD=$* WORK_HOME=$(CURDIR)/$(BUILD_DIR)/syn NUM_CORES=$(NUM_CORES) synth
+
+# Time each synthesized build at the slow and fast corners with OpenSTA
+TIMING_BUILDS ?= $(BUILDS)
+TIMING_OUT ?= $(BUILD_DIR)/timing
+TIMING := $(addprefix timing-,$(TIMING_BUILDS))
+FLOW_VARS = make -s --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(CURDIR)/$(BUILD_DIR)/syn
+
+.PHONY: timing $(TIMING)
+
+timing: $(TIMING)
+	python3 scripts/timing_report.py $(foreach build,$(TIMING_BUILDS),$(build):$(TIMING_OUT)/$(build))
+
+$(TIMING): timing-%:
+	@if [[ -z "$(FLOW_HOME)" ]]; then echo "timing: FLOW_HOME is not set"; exit 1; fi
+	@netlist=$(BUILD_DIR)/syn/results/asap7/blh_lbist_$*/base/1_2_yosys.v; \
+	if [[ ! -f $$netlist ]]; then echo "timing: $$netlist is missing, run make synth-$* first"; exit 1; fi; \
+	mkdir -p $(TIMING_OUT)/$*; \
+	for corner in WC BC; do \
+	  libs=$$($(FLOW_VARS) BLH_BUILD=$* print-$${corner}_LIB_FILES | sed -n "s/^$${corner}_LIB_FILES: //p"); \
+	  if [[ -z "$$libs" ]]; then echo "timing: no $$corner libraries"; exit 1; fi; \
+	  BLH_BUILD=$* BLH_CORNER=$$corner BLH_NETLIST=$$netlist BLH_LIBS="$$libs" \
+	    BLH_SDC=syn/constraints.sdc BLH_OUT=$(TIMING_OUT)/$* \
+	    sta -no_init -no_splash -exit syn/sta.tcl > $(TIMING_OUT)/$*.$$corner.log 2>&1 \
+	    || { tail -n 20 $(TIMING_OUT)/$*.$$corner.log; exit 1; }; \
+	  grep '^sta:' $(TIMING_OUT)/$*.$$corner.log; \
+	done
 
 clean:
 	rm -rf $(BUILD_DIR) obj_dir

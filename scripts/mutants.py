@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Mutant table: draw one-line RTL faults, and run them against their tests."""
+"""Mutant table: draw one-line RTL faults, and run them against their tests or proofs."""
 
 import argparse
+import difflib
 import os
 import re
 import shutil
@@ -118,6 +119,38 @@ def read_table():
                 if line.strip() and not line.startswith("#")]
 
 
+def drawn_line(ident, path, line, lines):
+    """Follow the recorded line through the file's edits since its row was committed."""
+    git = ["git", "-C", ROOT]
+    commit = subprocess.run(git + ["log", "--reverse", "--format=%H", "-S", ident + "\t", "--",
+                                   os.path.relpath(TABLE, ROOT)],
+                            capture_output=True, text=True).stdout.split()
+    drawn = subprocess.run(git + ["show", f"{commit[0]}:{path}"], capture_output=True,
+                           text=True).stdout.splitlines(True) if commit else []
+    for tag, old_start, old_end, new_start, _ in difflib.SequenceMatcher(
+            None, drawn, lines, autojunk=False).get_opcodes():
+        if tag == "equal" and old_start <= int(line) - 1 < old_end:
+            return new_start + int(line) - 1 - old_start
+    return None
+
+
+def locate(ident, path, lines, line, old):
+    """Find the old text where the file's edits moved its recorded line, else at that line,
+    else on the nearest line that holds exactly it."""
+    index = int(line) - 1
+    followed = drawn_line(ident, path, line, lines)
+    if followed is not None and old in lines[followed]:
+        return followed, f", moved from {line} to {followed + 1}" if followed != index else ""
+    if index < len(lines) and old in lines[index]:
+        return index, ""
+    matches = [i for i, text in enumerate(lines) if text.strip() == old]
+    if not matches:
+        return None, ""
+    nearest = min(matches, key=lambda i: abs(i - index))
+    shared = f", one of {len(matches)} lines with that text" if len(matches) > 1 else ""
+    return nearest, f", moved from {line} to {nearest + 1}{shared}"
+
+
 def run_one(row, work):
     """Apply one row to a copy and run its test; a failing test kills it."""
     ident, unit, path, line, _, operator, old, new, test = row
@@ -125,34 +158,46 @@ def run_one(row, work):
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT, copy, ignore=lambda folder, names: [
         name for name in names if folder == ROOT and name in ("build", ".git")])
-    target = os.path.join(copy, path)
-    with open(target) as handle:
+    with open(os.path.join(copy, path)) as handle:
         lines = handle.readlines()
-    index = int(line) - 1
-    if index >= len(lines) or old not in lines[index]:
-        return ident, "gone", f"line {line} no longer holds the old text"
+    index, moved = locate(ident, path, lines, line, old)
+    if index is None:
+        return ident, "gone", "the old text is nowhere in the file"
     lines[index] = lines[index].replace(old, new, 1)
+
+    # Write the mutated file over the copy, or beside it for an equivalence proof
+    proof = test.startswith("eqy ")
+    target = os.path.join(copy, "mutant" if proof else "", path)
+    os.makedirs(os.path.dirname(target), exist_ok=True)
     with open(target, "w") as handle:
         handle.writelines(lines)
-    result = subprocess.run(["make", "-C", copy] + test.split(), capture_output=True, text=True)
+    if proof:
+        command = ["eqy", "-j", "2", "-f", test.split()[1], "-d", "build/eqy"]
+    else:
+        command = ["make", "-C", copy] + test.split()
+    print(f"{ident}: running {' '.join(command)}{moved}", flush=True)
+    result = subprocess.run(command, cwd=copy, capture_output=True, text=True,
+                            env=dict(os.environ, TMPDIR="/tmp"))
     log = os.path.join(work, f"{ident}.log")
     with open(log, "w") as handle:
         handle.write(result.stdout + result.stderr)
+    if proof:
+        return ident, "proved equivalent" if result.returncode == 0 else "PROOF FAILED", log + moved
     if "Exiting due to" in result.stdout + result.stderr:
-        return ident, "build-error", log
-    return ident, "killed" if result.returncode != 0 else "SURVIVED", log
+        return ident, "build-error", log + moved
+    return ident, "killed" if result.returncode != 0 else "SURVIVED", log + moved
 
 
-def run(tests, jobs, known):
-    """Run every row whose test is enabled and print one verdict a row."""
-    rows = [row for row in read_table() if row[8] in tests]
+def run(tests, jobs, known, only, work):
+    """Run every row whose test is enabled, and every proof row, and print one verdict a row."""
+    rows = [row for row in read_table()
+            if (row[8] in tests or row[8].startswith("eqy ")) and (not only or row[0] in only)]
     if not rows:
         print("no mutant rows for the enabled tests")
         print("0 passed, 1 failed")
         return 1
-    work = os.path.join(ROOT, "build", "mutants")
     os.makedirs(work, exist_ok=True)
-    print(f"running {len(rows)} mutants against {', '.join(sorted(tests))}")
+    print(f"running {len(rows)} mutants against {', '.join(sorted(tests) + ['eqy'])}")
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         results = list(pool.map(lambda row: run_one(row, work), rows))
     passed = failed = listed = 0
@@ -161,7 +206,7 @@ def run(tests, jobs, known):
             verdict = "survived (known issue)"
             listed += 1
         print(f"{ident}: {verdict} ({detail})")
-        if verdict == "killed":
+        if verdict in ("killed", "proved equivalent"):
             passed += 1
         elif ident not in known:
             failed += 1
@@ -177,17 +222,21 @@ def main():
     draw_cmd.add_argument("--count", type=int, default=30)
     draw_cmd.add_argument("--seed", default="bloemhof")
     run_cmd = sub.add_parser("run")
-    run_cmd.add_argument("--tests", required=True,
-                         help="comma-separated test targets whose rows run")
+    run_cmd.add_argument("--tests", default="",
+                         help="comma-separated test targets whose rows run, besides the proofs")
     run_cmd.add_argument("--jobs", type=int, default=4)
     run_cmd.add_argument("--known", default="",
                          help="comma-separated rows that survive today, each a listed known issue")
+    run_cmd.add_argument("--only", default="", help="comma-separated rows to run, all if empty")
+    run_cmd.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"),
+                         help="folder for the mutated copies and logs")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args.count, args.seed)
         return 0
-    return run(set(t.strip() for t in args.tests.split(",") if t.strip()), args.jobs,
-               set(k.strip() for k in args.known.split(",") if k.strip()))
+    split = lambda text: set(item.strip() for item in text.split(",") if item.strip())
+    return run(split(args.tests), args.jobs, split(args.known), split(args.only),
+               os.path.abspath(args.work))
 
 
 if __name__ == "__main__":

@@ -82,6 +82,7 @@ class blh_slice_tests;
       "depth_abort": depth_abort();
       "depth_warm_reset": depth_warm_reset();
       "depth_por": depth_por();
+      "abort_windows": abort_windows();
       default: known = 0;
     endcase
   endtask
@@ -1422,5 +1423,60 @@ class blh_slice_tests;
     env.run_and_check(run);
     check_exit(run.name, 3);
     point_se_depth = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Abort inside the enable windows of ratioed domains
+  // ---------------------------------------------------------------------------
+
+  // An open window must still end at its domain edge, which the clock-gate
+  // model checks while the clamp is high
+  task abort_windows();
+    for (int unsigned offset = 0; offset < 12; offset++) abort_in_window(offset);
+  endtask
+
+  task abort_in_window(int unsigned offset);
+    blh_slice_run run;
+    bit seen;
+    int unsigned count;
+    run = env.new_run($sformatf("abort_window_%0d", offset), 2, 2, 4);
+    for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+      run.cfg.ratio_code[d] = (d % 2 == 0) ? 2 : 1;
+      run.cfg.pulses[d] = 4;
+    end
+    run.cfg.divider = 4;
+    run.compute();
+    env.start_run(run);
+
+    // Wait for the first capture pulse, then the offset
+    count = 0;
+    while (env.monitor.captures < 1 && env.fabric.dones.size() == 0 && count < 20000) begin
+      env.wait_cycles(1);
+      count++;
+    end
+    if (env.monitor.captures < 1) blh_slice_log::error("no capture pulse before the abort");
+    env.wait_cycles(offset);
+
+    // Abort and check the outcome
+    env.fabric.abort_request = 1;
+    env.wait_cycles(1);
+    vif.cfg_stop = 1'b1;
+    env.monitor.stop();
+    env.monitor.watch_abort(env.fabric.abort_cycle, 1);
+    env.wait_done(20000, seen);
+    if (seen && env.fabric.dones[0].result != RESULT_ABORTED) begin
+      blh_slice_log::error($sformatf(
+                           "result %s after an abort in a window, expected ABORTED",
+                           env.fabric.dones[0].result.name()
+                           ));
+    end
+    if (env.monitor.abort_reached < 0) begin
+      blh_slice_log::error("the partition never reached a safe state after the abort");
+    end
+    blh_slice_log::info($sformatf("%s: abort %0d cycles after the first capture pulse", run.name,
+                                  offset));
+    restore_defaults();
+    env.wait_released(5000);
+    env.check_counters();
   endtask
 endclass
