@@ -17,11 +17,21 @@ module blh_fabric_chk
     input logic                                               access_fabric_table_ready,
     input logic            [NUM_PARTITIONS-1:0]               record_hold_valid,
     input logic            [        PART_W-1:0]               record_out_partition,
+    input logic            [NUM_PARTITIONS-1:0]               record_flush,
     input logic            [NUM_PARTITIONS-1:0]               prefetch_pending,
     input logic            [NUM_PARTITIONS-1:0][CREDIT_W-1:0] ate_in_credit,
     input logic            [    NUM_GROUPS-1:0][CREDIT_W-1:0] ate_out_left,
     input logic            [    NUM_GROUPS-1:0]               ate_out_push,
-    input logic            [    NUM_GROUPS-1:0]               ate_out_push_ready
+    input logic            [    NUM_GROUPS-1:0]               ate_out_push_ready,
+    input logic            [    NUM_GROUPS-1:0][CREDIT_W-1:0] ate_in_count,
+    input logic            [    NUM_GROUPS-1:0]               ate_in_push,
+    input logic            [    NUM_GROUPS-1:0]               ate_in_pop,
+    input logic            [    NUM_GROUPS-1:0]               ate_in_pop_valid,
+    input logic            [    NUM_GROUPS-1:0]               ate_in_forward_pop,
+    input logic            [    NUM_GROUPS-1:0]               ate_group_run_end,
+    input logic            [    NUM_GROUPS-1:0]               ate_after_run,
+    input logic            [    NUM_GROUPS-1:0]               ate_after_run_end,
+    input logic            [    NUM_GROUPS-1:0][CREDIT_W-1:0] ate_in_drain_left
 );
 
   localparam int unsigned COUNT_W = 32;
@@ -59,6 +69,38 @@ module blh_fabric_chk
 
     ate_out_left_bounded :
     assert property (int'(ate_out_left[g]) <= int'(ATE_FIFO_DEPTH));
+
+    // Beats queued at the end of a run's shifts or of its exit are all
+    // dropped, one per cycle, and every beat taken during the exit is dropped
+    ate_in_end_drops_queue :
+    assert property (ate_group_run_end[g] || ate_after_run_end[g] |=> ate_in_drain_left[g] == $past(
+        ate_in_count[g] - CREDIT_W'(ate_in_pop[g]) + CREDIT_W'(ate_in_push[g])
+    ));
+
+    ate_in_drain_steps :
+    assert property (ate_in_drain_left[g] != '0 && !ate_group_run_end[g] && !ate_after_run_end[g]
+        |=> ate_in_drain_left[g] == $past(
+        ate_in_drain_left[g]
+    ) - 1'b1);
+
+    ate_in_drain_has_beat :
+    assert property (ate_in_drain_left[g] != '0 |-> ate_in_pop_valid[g]);
+
+    ate_in_exit_drops :
+    assert property (ate_after_run[g] && ate_in_pop_valid[g] |-> ate_in_pop[g]);
+
+    // No stale beat reaches a slice
+    ate_in_drain_not_forwarded :
+    assert property (ate_in_drain_left[g] != '0 || ate_after_run[g] |-> !ate_in_forward_pop[g]);
+
+    ate_in_end_not_forwarded :
+    assert property (ate_group_run_end[g] |-> !ate_in_forward_pop[g]);
+
+    ate_in_drained :
+    cover property (ate_in_drain_left[g] != '0 && ate_in_pop_valid[g]);
+
+    ate_in_exit_dropped :
+    cover property (ate_after_run[g] && ate_in_pop_valid[g]);
   end
 
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_slice
@@ -90,7 +132,7 @@ module blh_fabric_chk
         ate_out_credited_q <= '0;
       end else begin
         record_sent_q <= record_sent_q + COUNT_W'(up_q[p].record.valid);
-        record_taken_q <= record_taken_q + COUNT_W'(record_taken);
+        record_taken_q <= record_taken_q + COUNT_W'(record_taken) + COUNT_W'(record_flush[p]);
         record_issued_q <= record_issued_q + COUNT_W'(slice_fabric_up[p].record.valid);
         record_credited_q <= record_credited_q + COUNT_W'(fabric_slice_down[p].ctrl.record_credit);
         ate_in_sent_q <= ate_in_sent_q + COUNT_W'(fabric_slice_down[p].ate_in.valid);
@@ -120,6 +162,12 @@ module blh_fabric_chk
     ate_out_outstanding_bounded :
     assert property (ate_out_sent_q - ate_out_credited_q <= COUNT_W'(ATE_FIFO_DEPTH));
 
+    // Words reach a slice only while its ATE run is active
+    ate_in_only_to_active :
+    assert property (fabric_slice_down[p].ate_in.valid |-> $past(
+        up_q[p].status.ate_active, FABRIC_STAGES
+    ));
+
     // At most one prefetch outstanding per slice
     prefetch_single :
     assert property (up_q[p].prefetch.valid |-> !prefetch_pending[p]);
@@ -143,9 +191,19 @@ bind blh_fabric blh_fabric_chk fabric_chk (
     .access_fabric_table_ready(access_fabric_table_ready),
     .record_hold_valid        (u_record.hold_valid_q),
     .record_out_partition     (u_record.out_partition_q),
+    .record_flush             (u_record.hold_flush),
     .prefetch_pending         (u_prefetch.pending_q),
     .ate_in_credit            (u_ate.in_credit_q),
     .ate_out_left             (u_ate.out_left_q),
     .ate_out_push             (u_ate.out_push),
-    .ate_out_push_ready       (u_ate.out_push_ready)
+    .ate_out_push_ready       (u_ate.out_push_ready),
+    .ate_in_count             (u_ate.in_count),
+    .ate_in_push              (u_ate.in_push),
+    .ate_in_pop               (u_ate.in_pop),
+    .ate_in_pop_valid         (u_ate.in_pop_valid),
+    .ate_in_forward_pop       (u_ate.forward_pop),
+    .ate_group_run_end        (u_ate.group_run_end),
+    .ate_after_run            (u_ate.after_run_q),
+    .ate_after_run_end        (u_ate.after_run_end),
+    .ate_in_drain_left        (u_ate.drain_left_q)
 );

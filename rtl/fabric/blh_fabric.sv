@@ -39,6 +39,7 @@ module blh_fabric
   logic [NUM_PARTITIONS-1:0] up_ate_in_credit;
 
   logic [NUM_PARTITIONS-1:0] record_credit;
+  logic [NUM_PARTITIONS-1:0] record_dropped;
   blh_ate_beat_t [NUM_PARTITIONS-1:0] ate_in_word;
   logic [NUM_PARTITIONS-1:0] ate_out_credit;
 
@@ -94,17 +95,25 @@ module blh_fabric
       .pipe_out(fabric_slice_glb_cfg)
   );
 
-  // Status fan-in, one registered copy
-  assign fabric_central_status = up_status;
+  // Status fan-in, one registered copy. A drop from a slice counts only if
+  // the record path still held that record.
+  always_comb begin
+    fabric_central_status = up_status;
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      fabric_central_status[p].record_dropped = record_dropped[p];
+    end
+  end
 
   // Fail records into Diag
   blh_fabric_record u_record (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .slice_fabric_record       (up_record),
+      .slice_fabric_status       (up_status),
       .fabric_diag_record        (fabric_diag_record),
       .diag_fabric_record_ready  (diag_fabric_record_ready),
-      .fabric_slice_record_credit(record_credit)
+      .fabric_slice_record_credit(record_credit),
+      .fabric_diag_record_dropped(record_dropped)
   );
 
   // Table prefetch into Access

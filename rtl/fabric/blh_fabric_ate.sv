@@ -30,14 +30,27 @@ module blh_fabric_ate
   logic [NUM_PARTITIONS-1:0][NUM_GROUPS-1:0] slice_named;
   logic [NUM_PARTITIONS-1:0] slice_claim_ok;
   logic [NUM_PARTITIONS-1:0] slice_heads_ready;
+  logic [NUM_PARTITIONS-1:0] slice_heads_live;
   logic [NUM_PARTITIONS-1:0] slice_in_fire;
   logic [NUM_PARTITIONS-1:0][NUM_CHANNELS-1:0] slice_in_word;
   logic [NUM_PARTITIONS-1:0][CREDIT_W-1:0] in_credit_q;
 
   logic [NUM_GROUPS-1:0] in_push_ready;
+  logic [NUM_GROUPS-1:0] in_push;
   logic [NUM_GROUPS-1:0] in_pop_valid;
   logic [NUM_GROUPS-1:0] in_pop;
   logic [NUM_GROUPS-1:0][GROUP_W-1:0] in_head;
+
+  logic [NUM_GROUPS-1:0] group_in_run;
+  logic [NUM_GROUPS-1:0] group_in_run_q;
+  logic [NUM_GROUPS-1:0] group_run_end;
+  logic [NUM_GROUPS-1:0] group_busy;
+  logic [NUM_GROUPS-1:0] after_run_q;
+  logic [NUM_GROUPS-1:0] after_run_end;
+  logic [NUM_GROUPS-1:0][CREDIT_W-1:0] drain_left_q;
+  logic [NUM_GROUPS-1:0] draining;
+  logic [NUM_GROUPS-1:0] drain_pop;
+  logic [NUM_GROUPS-1:0] forward_pop;
 
   logic [NUM_GROUPS-1:0] out_push;
   logic [NUM_GROUPS-1:0] out_push_ready;
@@ -74,6 +87,7 @@ module blh_fabric_ate
       end
       slice_claim_ok[p] = (slice_owned[p] != '0) && ((slice_owned[p] & ~slice_named[p]) == '0);
       slice_heads_ready[p] = (slice_owned[p] & ~in_pop_valid) == '0;
+      slice_heads_live[p] = (slice_owned[p] & (draining | after_run_q)) == '0;
     end
   end
 
@@ -96,13 +110,14 @@ module blh_fabric_ate
   end
 
   assign ate_in_ready = ports_live_q ? in_push_ready : '0;
+  assign in_push = ate_in_valid & ate_in_ready;
 
   // Forward one word to an active owner that has a credit, with a beat
   // waiting in every group it owns
   always_comb begin
     for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
       slice_in_fire[p] = slice_fabric_status[p].ate_active && slice_claim_ok[p] &&
-          slice_heads_ready[p] && (in_credit_q[p] != '0);
+          slice_heads_ready[p] && slice_heads_live[p] && (in_credit_q[p] != '0);
       slice_in_word[p] = '0;
       for (int unsigned j = 0; j < NUM_GROUPS; j++) begin
         logic [SPAN_W-1:0] source;
@@ -121,9 +136,57 @@ module blh_fabric_ate
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       logic [PART_W-1:0] owner;
       owner = access_fabric_ate_owner[g].partition;
-      in_pop[g] = access_fabric_ate_owner[g].enable && slice_in_fire[owner] &&
+      forward_pop[g] = access_fabric_ate_owner[g].enable && slice_in_fire[owner] &&
           slice_owned[owner][g];
+      group_in_run[g] = access_fabric_ate_owner[g].enable && slice_owned[owner][g] &&
+          slice_fabric_status[owner].ate_active;
+      group_busy[g] = access_fabric_ate_owner[g].enable && slice_owned[owner][g] &&
+          slice_fabric_status[owner].busy;
     end
+  end
+
+  assign in_pop = forward_pop | drain_pop;
+
+  // Find the end of the run that owns each group
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_in_run_q <= '0;
+    end else begin
+      group_in_run_q <= group_in_run;
+    end
+  end
+
+  assign group_run_end = group_in_run_q & ~group_in_run;
+
+  // Track the exit of a run whose shifting has stopped
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      after_run_q <= '0;
+    end else begin
+      after_run_q <= (after_run_q | group_run_end) & group_busy;
+    end
+  end
+
+  assign after_run_end = after_run_q & ~group_busy;
+
+  // Drop every beat a group holds or takes from the end of its run's shifts
+  // until the run's done reaches the fabric, which is at least a cycle ahead
+  // of sm_done. Beats of the aborted stream that a tester sends during the
+  // exit are lost with the rest, and the next run starts from an empty
+  // queue. Words already forwarded are dropped by the slice, which discards
+  // input outside a run.
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_in_drain
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        drain_left_q[g] <= '0;
+      end else if (group_run_end[g] || after_run_end[g]) begin
+        drain_left_q[g] <= in_count[g] - CREDIT_W'(in_pop[g]) + CREDIT_W'(in_push[g]);
+      end else if (drain_pop[g] && draining[g]) begin
+        drain_left_q[g] <= drain_left_q[g] - 1'b1;
+      end
+    end
+    assign draining[g]  = drain_left_q[g] != '0;
+    assign drain_pop[g] = (draining[g] || after_run_q[g]) && in_pop_valid[g];
   end
 
   // Count input credits per slice
@@ -215,6 +278,6 @@ module blh_fabric_ate
     end
   end
 
-  assign unused_counts = ^{in_count, out_count, out_push_ready};
+  assign unused_counts = ^{out_count, out_push_ready};
 
 endmodule

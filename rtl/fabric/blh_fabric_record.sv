@@ -4,18 +4,22 @@ module blh_fabric_record
   import blh_build_pkg::*;
   import blh_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  blh_record_msg_t [NUM_PARTITIONS-1:0] slice_fabric_record,
-    output blh_record_msg_t                      fabric_diag_record,
-    input  logic                                 diag_fabric_record_ready,
-    output logic            [NUM_PARTITIONS-1:0] fabric_slice_record_credit
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  blh_record_msg_t   [NUM_PARTITIONS-1:0] slice_fabric_record,
+    input  blh_slice_status_t [NUM_PARTITIONS-1:0] slice_fabric_status,
+    output blh_record_msg_t                        fabric_diag_record,
+    input  logic                                   diag_fabric_record_ready,
+    output logic              [NUM_PARTITIONS-1:0] fabric_slice_record_credit,
+    output logic              [NUM_PARTITIONS-1:0] fabric_diag_record_dropped
 );
 
   logic [NUM_PARTITIONS-1:0] hold_valid_q;
   blh_fail_record_t [NUM_PARTITIONS-1:0] hold_record_q;
   logic [NUM_PARTITIONS-1:0] hold_grant;
   logic [NUM_PARTITIONS-1:0] hold_take;
+  logic [NUM_PARTITIONS-1:0] hold_flush;
+  logic [NUM_PARTITIONS-1:0] hold_request;
   blh_fail_record_t grant_record;
   logic [PART_W-1:0] grant_partition;
 
@@ -27,11 +31,17 @@ module blh_fabric_record
 
   // Hold one record per slice. The slice sends only with its single
   // credit, so a holding register is always empty when a record arrives.
+  // A drop or a discard from the slice removes a record that is still held,
+  // and only a drop that removed one is counted.
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_hold
+    assign hold_flush[p] = hold_valid_q[p] && (slice_fabric_status[p].record_dropped
+        || slice_fabric_status[p].record_discard);
+    assign fabric_diag_record_dropped[p] = hold_valid_q[p] && slice_fabric_status[p].record_dropped;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         hold_valid_q[p] <= 1'b0;
-      end else if (slice_fabric_record[p].valid || hold_take[p]) begin
+      end else if (slice_fabric_record[p].valid || hold_take[p] || hold_flush[p]) begin
         hold_valid_q[p] <= slice_fabric_record[p].valid;
       end
     end
@@ -49,7 +59,7 @@ module blh_fabric_record
   ) u_arb (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(hold_valid_q),
+      .request(hold_request),
       .advance(out_load),
       .grant  (hold_grant)
   );
@@ -64,9 +74,12 @@ module blh_fabric_record
     end
   end
 
-  // Offer to Diag from a register, so the record holds until taken
-  assign out_fire  = out_valid_q && diag_fabric_record_ready;
-  assign out_load  = (!out_valid_q || diag_fabric_record_ready) && (hold_valid_q != '0);
+  // Load the output register only while it is empty and the log has room.
+  // Only the fabric fills the log, so the record is taken in the next cycle
+  // and never waits past the point where its slice could still remove it.
+  assign hold_request = hold_valid_q & ~hold_flush;
+  assign out_fire = out_valid_q && diag_fabric_record_ready;
+  assign out_load = !out_valid_q && diag_fabric_record_ready && (hold_request != '0);
   assign hold_take = out_load ? hold_grant : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -93,9 +106,9 @@ module blh_fabric_record
 
   assign fabric_diag_record = '{valid: out_valid_q, record: out_record_q};
 
-  // Return the credit once Diag has the record
+  // Return the credit once Diag has the record or the record was removed
   always_comb begin
-    fabric_slice_record_credit = '0;
+    fabric_slice_record_credit = hold_flush;
     if (out_fire) begin
       fabric_slice_record_credit[out_partition_q] = 1'b1;
     end

@@ -43,6 +43,8 @@ module blh_pat_seq
   localparam int unsigned GOLDEN_COUNT_W = $clog2(GOLDEN_DEPTH + 1);
   localparam int unsigned RECORD_DEPTH = 4;
   localparam int unsigned RECORD_COUNT_W = $clog2(RECORD_DEPTH + 1);
+  localparam int unsigned RECORD_GRACE = 2;
+  localparam int unsigned RECORD_GRACE_W = $clog2(RECORD_GRACE + 1);
   localparam int unsigned RESULT_W = PATTERN_W + 1;
   localparam int unsigned SETTLE_CYCLES = 4;
   localparam int unsigned SETTLE_W = 3;
@@ -120,6 +122,8 @@ module blh_pat_seq
   logic abort_now;
   logic record_credit_q;
   logic record_inflight_q;
+  logic [RECORD_GRACE_W-1:0] record_wait_q;
+  logic record_late;
   logic record_send;
   logic record_load;
   logic record_drop;
@@ -506,12 +510,14 @@ module blh_pat_seq
 
   // Send the head with the credit. A sent record waits in the fabric until
   // the log takes it, and the credit comes back only then or when the fabric
-  // removes it. In the normal pass a record in flight stalls the next pattern
-  // boundary up to the stall limit, then it is dropped, which the fabric
-  // counts only if it still held the record. Records left when a run stops or
-  // aborts are discarded, here and in the fabric.
+  // removes it. In the normal pass a record still in flight after the grace
+  // time stalls the next pattern boundary up to the stall limit, then it is
+  // dropped, which the fabric counts only if it still held the record.
+  // Records left when a run stops or aborts are discarded, here and in the
+  // fabric.
   assign record_send = record_head_valid && record_credit_q && !record_discard;
-  assign record_stalled = record_inflight_q && !rerun_pass
+  assign record_late = record_inflight_q && (record_wait_q == RECORD_GRACE_W'(RECORD_GRACE));
+  assign record_stalled = record_late && !rerun_pass
       && (clk_seq_status.record_stall || (state_q == PAT_NORMAL_DRAIN));
   assign record_drop = record_stalled && (record_stall_q >= glb_cfg.log_stall_limit)
       && !record_discard;
@@ -524,6 +530,19 @@ module blh_pat_seq
       record_inflight_q <= 1'b1;
     end else if (ctrl.record_credit || record_drop || record_discard) begin
       record_inflight_q <= 1'b0;
+    end
+  end
+
+  // Let a record in flight pass a pattern boundary during its first two
+  // cycles only. A later boundary waits for the credit or the drop, so the
+  // stall limit runs from the boundary right after the record was sent.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_wait_q <= '0;
+    end else if (!record_inflight_q) begin
+      record_wait_q <= '0;
+    end else if (!record_late) begin
+      record_wait_q <= record_wait_q + 1'b1;
     end
   end
 
@@ -548,7 +567,7 @@ module blh_pat_seq
   end
 
   assign pat_up_record = '{valid: record_send, record: record_head};
-  assign seq_clk_ctrl.record_block = (record_inflight_q && !rerun_pass)
+  assign seq_clk_ctrl.record_block = (record_late && !rerun_pass)
       || (record_head_valid && !record_credit_q);
 
   // Engine controls and status

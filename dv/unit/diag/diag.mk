@@ -20,9 +20,32 @@ DIAG_FLAGS = --binary --timing --assert -Wall -Wno-lint -Wno-style \
 	--build-jobs 2 -j 2 --top-module blh_diag_tb \
 	+incdir+dv/unit/diag rtl/lint_waivers.vlt
 
+DIAG_RECORD_RTL = rtl/blh_pkg.sv \
+	rtl/common/blh_fifo.sv \
+	rtl/common/blh_rr_arb.sv \
+	rtl/fabric/blh_fabric_record.sv \
+	rtl/diag/blh_diag.sv \
+	rtl/chk/blh_fifo_chk.sv \
+	rtl/chk/blh_diag_chk.sv
+
+DIAG_RECORD_FLAGS = --binary --timing --assert -Wall -Wno-lint -Wno-style \
+	--build-jobs 2 -j 2 --top-module blh_diag_record_tb rtl/lint_waivers.vlt
+
 .PHONY: test-diag
 
-test-diag: $(addprefix test-diag-,$(DIAG_BUILDS))
+test-diag: $(addprefix test-diag-,$(DIAG_BUILDS)) $(addprefix test-diag-record-,$(DIAG_BUILDS))
+
+$(DIAG_BUILD_DIR)/record-%/Vblh_diag_record_tb: $(DIAG_RECORD_RTL) dv/unit/diag/blh_diag_record_tb.sv rtl/build/%/blh_build_pkg.sv
+	@echo "== build diag record path test ($*)"
+	@mkdir -p $(DIAG_BUILD_DIR)/record-$*
+	$(DIAG_VERILATOR) $(DIAG_RECORD_FLAGS) --Mdir $(DIAG_BUILD_DIR)/record-$* \
+		rtl/build/$*/blh_build_pkg.sv $(DIAG_RECORD_RTL) dv/unit/diag/blh_diag_record_tb.sv
+
+test-diag-record-%: $(DIAG_BUILD_DIR)/record-%/Vblh_diag_record_tb
+	@echo "== run diag record path test ($*)"
+	@$< +seed=$(DIAG_SEED) > $(DIAG_BUILD_DIR)/record-$*/run.log 2>&1; \
+		status=$$?; cat $(DIAG_BUILD_DIR)/record-$*/run.log; \
+		test $$status -eq 0 && grep -q '^PASS: diag record path test' $(DIAG_BUILD_DIR)/record-$*/run.log
 
 $(DIAG_BUILD_DIR)/%/Vblh_diag_tb: $(DIAG_RTL) $(DIAG_TB) dv/unit/diag/blh_diag_env.svh rtl/build/%/blh_build_pkg.sv
 	@echo "== build diag unit test ($*)"

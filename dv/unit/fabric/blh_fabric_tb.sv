@@ -8,6 +8,8 @@ module blh_fabric_tb;
   localparam int unsigned G = NUM_GROUPS;
   localparam int unsigned TABLE_LATENCY = 3;
   localparam int unsigned DRAIN_LIMIT = 5000;
+  // A slice still sees words for two crossings after its run ends
+  localparam int unsigned ATE_STALE_CYCLES = 2 * FABRIC_STAGES + 2;
 
   logic clk;
   logic rst_n;
@@ -100,12 +102,17 @@ module blh_fabric_tb;
   int prefetch_grants[P];
   int prefetch_worst_wait = 0;
   bit [P-1:0] ate_active;
+  bit [P-1:0] ate_busy;
   int ate_base[P];
   int ate_count_log2[P];
   int ate_buffered[P];
   int ate_out_credit[P];
   int ate_words_in[P];
   int ate_words_out[P];
+  int ate_idle_cycles[P];
+  int ate_discarded[P];
+  bit [P-1:0] ate_first_seen;
+  logic [NUM_CHANNELS-1:0] ate_first_word[P];
 
   // Tester and central models
   logic [7:0] group_sent[G][$];
@@ -114,6 +121,10 @@ module blh_fabric_tb;
   bit [G-1:0] in_offer_valid;
   bit [G-1:0] in_offer_taken;
   logic [G-1:0][7:0] in_offer_data;
+  bit [G-1:0] group_counted;
+  bit [G-1:0] group_silent;
+  logic [1:0] group_tag[G];
+  int group_seq[G];
   blh_table_rsp_t table_pending[$];
   int table_due[$];
   blh_slice_ctrl_t ctrl_history[$];
@@ -304,9 +315,18 @@ module blh_fabric_tb;
         end
       end
 
-      // ATE input words match the beats taken at the owned groups
+      // ATE input words match the beats taken at the owned groups. Words
+      // that arrive after the run has ended are dropped, as the slice does.
+      if (ate_active[p]) ate_idle_cycles[p] = 0;
+      else ate_idle_cycles[p]++;
       if (down.ate_in.valid) begin
-        if (!ate_active[p]) error($sformatf("slice %0d: ATE word while inactive", p));
+        if (!ate_active[p] && ate_idle_cycles[p] > int'(ATE_STALE_CYCLES))
+          error($sformatf("slice %0d: ATE word %0d cycles after its run", p, ate_idle_cycles[p]));
+        if (!ate_active[p]) ate_discarded[p]++;
+        else if (!ate_first_seen[p]) begin
+          ate_first_seen[p] = 1'b1;
+          ate_first_word[p] = down.ate_in.data;
+        end
         for (int j = 0; j < (1 << ate_count_log2[p]); j++) begin
           int group;
           group = ate_base[p] + j;
@@ -321,7 +341,7 @@ module blh_fabric_tb;
         if (ate_buffered[p] > int'(ATE_FIFO_DEPTH))
           error($sformatf("slice %0d: more ATE words than credits", p));
       end
-      if (ate_buffered[p] > 0 && chance(slice_take_rate)) begin
+      if (ate_buffered[p] > 0 && (!ate_active[p] || chance(slice_take_rate))) begin
         ate_buffered[p]--;
         up[p].ate_in_credit = 1'b1;
       end
@@ -347,7 +367,7 @@ module blh_fabric_tb;
       up[p].status.ate_active = ate_active[p];
       up[p].status.ate_group_base = GROUP_IDX_W'(ate_base[p]);
       up[p].status.ate_group_count_log2 = 2'(ate_count_log2[p]);
-      up[p].status.busy = 1'(cycle);
+      up[p].status.busy = ate_busy[p];
       up[p].status.done.fail_bitmap = MAX_INTERVALS'(cycle + p);
     end
     slice_fabric_up <= up;
@@ -364,8 +384,12 @@ module blh_fabric_tb;
       bit ready;
       // Keep an offered beat until it transfers
       if (!in_offer_valid[g] || in_offer_taken[g]) begin
-        in_offer_valid[g] = ate_in_on && chance(ate_valid_rate);
+        in_offer_valid[g] = ate_in_on && !group_silent[g] && chance(ate_valid_rate);
         in_offer_data[g]  = 8'($urandom);
+        if (group_counted[g] && in_offer_valid[g]) begin
+          in_offer_data[g] = {group_tag[g], 6'(group_seq[g])};
+          group_seq[g]++;
+        end
       end
       in_offer_taken[g] = in_offer_valid[g] && ate_in_ready[g];
       if (in_offer_taken[g]) group_sent[g].push_back(in_offer_data[g]);
@@ -407,6 +431,8 @@ module blh_fabric_tb;
     record_credit = '1;
     prefetch_waiting = '0;
     ate_active = '0;
+    ate_busy = '0;
+    ate_first_seen = '0;
     for (int p = 0; p < P; p++) begin
       record_seq[p] = 0;
       record_expected[p].delete();
@@ -420,10 +446,16 @@ module blh_fabric_tb;
       ate_out_credit[p] = ATE_FIFO_DEPTH;
       ate_words_in[p] = 0;
       ate_words_out[p] = 0;
+      ate_idle_cycles[p] = 0;
+      ate_discarded[p] = 0;
     end
     in_offer_valid = '0;
     in_offer_taken = '0;
+    group_counted  = '0;
+    group_silent   = '0;
     for (int g = 0; g < G; g++) begin
+      group_tag[g] = '0;
+      group_seq[g] = 0;
       group_sent[g].delete();
       group_expected[g].delete();
       group_beats_out[g] = 0;
@@ -513,6 +545,7 @@ module blh_fabric_tb;
       ate_base[p] = owner * width;
       ate_count_log2[p] = count_log2;
       ate_active[p] = 1'b1;
+      ate_busy[p] = 1'b1;
       for (int j = 0; j < width; j++) begin
         access_fabric_ate_owner[owner*width+j] = '{enable: 1'b1, partition: PART_W'(p)};
       end
@@ -546,7 +579,143 @@ module blh_fabric_tb;
     end
     if (words_in == 0 || words_out == 0) error("no ATE traffic");
     $display("  %0d words in, %0d words out, %0d errors so far", words_in, words_out, errors);
-    for (int p = 0; p < P; p++) ate_active[p] = 1'b0;
+    ate_active = '0;
+    ate_busy   = '0;
+  endtask
+
+  // Start an ATE run on one slice whose groups carry tagged beats
+  task automatic ate_run_begin(input int p, input logic [1:0] tag, input int lead_cycles);
+    for (int j = 0; j < (1 << ate_count_log2[p]); j++) begin
+      group_counted[ate_base[p]+j] = 1'b1;
+      group_silent[ate_base[p]+j] = 1'b0;
+      group_tag[ate_base[p]+j] = tag;
+      group_seq[ate_base[p]+j] = 0;
+    end
+    ate_in_on   = 1;
+    ate_busy[p] = 1'b1;
+    step(lead_cycles);
+    ate_first_seen[p] = 1'b0;
+    ate_active[p] = 1'b1;
+  endtask
+
+  // Withdraw the tester's untaken offers on a slice's groups
+  task automatic ate_silence(input int p);
+    for (int j = 0; j < (1 << ate_count_log2[p]); j++) begin
+      int group;
+      group = ate_base[p] + j;
+      group_counted[group] = 1'b0;
+      group_silent[group] = 1'b1;
+      if (!in_offer_taken[group]) in_offer_valid[group] = 1'b0;
+    end
+  endtask
+
+  // Stop the run's shifts, then end its exit some cycles later. The tester
+  // stops at once or keeps sending the old stream until the run is done.
+  task automatic ate_run_end(input int p, input int exit_cycles, input bit offer_during_exit,
+                             output int stale);
+    ate_active[p] = 1'b0;
+    if (!offer_during_exit) ate_silence(p);
+    step(exit_cycles);
+    ate_silence(p);
+    ate_busy[p] = 1'b0;
+    step(30);
+
+    // Beats the tester sent and no slice took must be gone from the fabric
+    stale = 0;
+    for (int j = 0; j < (1 << ate_count_log2[p]); j++) begin
+      int group;
+      group = ate_base[p] + j;
+      stale += group_sent[group].size();
+      group_sent[group].delete();
+    end
+    if (ate_buffered[p] != 0) error($sformatf("slice %0d: words still buffered after its run", p));
+  endtask
+
+  // Check that the run's first word carries the first beat of its own stream
+  task automatic ate_first_word_check(input int p, input logic [1:0] tag);
+    if (!ate_first_seen[p]) begin
+      error($sformatf("slice %0d: run with tag %0d took no word", p, tag));
+      return;
+    end
+    for (int j = 0; j < (1 << ate_count_log2[p]); j++) begin
+      if (ate_first_word[p][j*8+:8] != {tag, 6'd0})
+        error($sformatf(
+              "slice %0d: first word lane %0d is %02h, its own first beat is %02h",
+              p,
+              j,
+              ate_first_word[p][j*8+:8],
+              {
+                tag, 6'd0
+              }
+              ));
+    end
+  endtask
+
+  // Runs ended by an abort or by completion while beats are queued, each
+  // followed by a run on the same groups, beside a neighbor run that goes on
+  task automatic test_ate_abort();
+    int victim;
+    int neighbor;
+    int stale;
+    int stale_total;
+    $display("--- ATE runs ending with beats queued, then a new run on the same groups");
+    reset_all();
+    victim = 1;
+    neighbor = 2;
+    ate_base[victim] = (G > 1) ? G / 2 : 0;
+    ate_count_log2[victim] = (G > 1) ? 1 : 0;
+    for (int j = 0; j < (1 << ate_count_log2[victim]); j++) begin
+      access_fabric_ate_owner[ate_base[victim]+j] = '{enable: 1'b1, partition: PART_W'(victim)};
+    end
+    if (G > 1) begin
+      ate_base[neighbor] = 0;
+      ate_count_log2[neighbor] = 0;
+      access_fabric_ate_owner[0] = '{enable: 1'b1, partition: PART_W'(neighbor)};
+      ate_active[neighbor] = 1'b1;
+    end
+    ate_out_on = 1;
+    ate_ready_rate = 70;
+    stale_total = 0;
+
+    for (int round = 0; round < 8; round++) begin
+      logic [1:0] tag;
+      bit offer_during_exit;
+      string exit_note;
+      tag = 2'(round);
+      offer_during_exit = (round % 4 >= 2);
+      // Stall the slice in even rounds so both buffers fill, stream in odd ones
+      slice_take_rate = (round % 2 == 0) ? 0 : 60;
+      ate_valid_rate = (round % 2 == 0) ? 100 : 60;
+      ate_run_begin(victim, tag, 10 + 7 * round);
+      step(40 + 13 * round);
+      ate_first_word_check(victim, tag);
+      ate_run_end(victim, 5 + 9 * round, offer_during_exit, stale);
+      exit_note = offer_during_exit ? ", input offered during the exit" : "";
+      stale_total += stale;
+      if (round % 2 == 0 && stale == 0)
+        error($sformatf("round %0d: no beats were queued when the run ended", round));
+      $display("  round %0d: %0d beats dropped by the fabric, %0d words dropped by the slice%s",
+               round, stale, ate_discarded[victim], exit_note);
+      ate_discarded[victim] = 0;
+    end
+
+    // Last run on the groups, tagged unlike round 7, after which everything drains
+    ate_run_begin(victim, 2'd0, 5);
+    step(200);
+    ate_first_word_check(victim, 2'd0);
+    ate_in_on = 0;
+    ate_out_on = 0;
+    ate_ready_rate = 100;
+    slice_take_rate = 100;
+    step(200);
+    for (int g = 0; g < G; g++) begin
+      if (group_expected[g].size() != 0) error($sformatf("group %0d: output beats lost", g));
+    end
+    if (G > 1 && ate_words_in[neighbor] == 0) error("neighbor run took no words");
+    $display("  %0d stale beats dropped over 8 runs, neighbor took %0d words, %0d errors so far",
+             stale_total, ate_words_in[neighbor], errors);
+    ate_active = '0;
+    ate_busy   = '0;
   endtask
 
   initial begin
@@ -556,6 +725,7 @@ module blh_fabric_tb;
     for (int count_log2 = 0; (1 << count_log2) <= G; count_log2++) begin
       test_ate(count_log2);
     end
+    test_ate_abort();
     if (errors == 0) begin
       $display("PASS blh_fabric_tb");
       $finish;
