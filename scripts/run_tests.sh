@@ -9,6 +9,7 @@ cd "$root" || exit 1
 seed=${SEED:-1}
 jobs=${JOBS:-2}
 sim_timeout=${TEST_TIMEOUT:-1200}
+out_root=${TESTS_OUT:-build/tests}
 passed=0
 failed=0
 failures=()
@@ -25,7 +26,7 @@ for spec in "$@"; do
   if [[ $spec == *:* ]]; then
     build=${spec#*:}
   fi
-  out=build/tests/$build/$name
+  out=$out_root/$build/$name
   rm -rf "$out"
   mkdir -p "$out"
   echo "=== $name ($build build, seed $seed)"
