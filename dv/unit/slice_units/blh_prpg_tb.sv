@@ -3,6 +3,7 @@
 module blh_prpg_tb;
   import blh_build_pkg::*;
   import blh_pkg::*;
+  import blh_model_pkg::*;
 
   localparam int unsigned STEPS_PER_PHASE = 400;
   localparam int unsigned LATENCY = 3;
@@ -23,11 +24,7 @@ module blh_prpg_tb;
   logic [NUM_CHANNELS-1:0] inject;
   logic [NUM_CHAINS-1:0] scan_in;
 
-  // Reference state, written from the interface specification
-  logic [63:0] model_ring;
-  logic [63:0] model_hold;
-  logic [3:0] model_threshold;
-  logic model_weight_en;
+  blh_prpg_model prpg_model = new();
   logic [NUM_CHAINS-1:0] expected_at[longint];
   longint cycle;
   int errors;
@@ -54,47 +51,6 @@ module blh_prpg_tb;
   initial clk = 1'b0;
   always #5 clk = !clk;
 
-  // Rotate up, then XOR the four taps of the old state
-  function automatic logic [63:0] spec_ring_step(input logic [63:0] state);
-    logic [63:0] next;
-    next = {state[62:0], state[63]};
-    next[9] = next[9] ^ state[3];
-    next[26] = next[26] ^ state[13];
-    next[29] = next[29] ^ state[13];
-    next[55] = next[55] ^ state[49];
-    return next;
-  endfunction
-
-  function automatic logic spec_phase_bit(input logic [63:0] hold, input int chain);
-    int block;
-    block = chain / 64;
-    return hold[chain%64] ^ hold[(chain+21+2*block)%64] ^ hold[(chain+43+5*block)%64];
-  endfunction
-
-  function automatic logic [NUM_CHAINS-1:0] spec_scan_in(input logic [63:0] hold,
-                                                         input logic weighted);
-    logic [NUM_CHAINS-1:0] result;
-    for (int chain = 0; chain < NUM_CHAINS; chain++) begin
-      logic p0;
-      logic p1;
-      logic p2;
-      p0 = spec_phase_bit(hold, chain);
-      p1 = spec_phase_bit(hold, (chain + 1) % NUM_CHAINS);
-      p2 = spec_phase_bit(hold, (chain + 2) % NUM_CHAINS);
-      result[chain] = p0;
-      if (weighted) begin
-        case (int'(cfg_weight[chain/8]))
-          1: result[chain] = p0 & p1;
-          2: result[chain] = p0 | p1;
-          3: result[chain] = p0 & p1 & p2;
-          4: result[chain] = p0 | p1 | p2;
-          default: result[chain] = p0;
-        endcase
-      end
-    end
-    return result;
-  endfunction
-
   always @(posedge clk) cycle <= cycle + 1;
 
   // Compare the output against the value due in this cycle
@@ -114,37 +70,21 @@ module blh_prpg_tb;
   // Issue one step in the next cycle and predict its output
   task automatic do_step(input logic do_flush, input logic do_clear, input logic do_reseed,
                          input logic [63:0] new_seed, input logic [NUM_CHANNELS-1:0] word);
-    logic [63:0] base;
-    logic [63:0] injected;
-    int width;
-    step   = 1'b1;
-    flush  = do_flush;
-    clear  = do_clear;
+    logic [NUM_CHAINS-1:0] expected;
+    step = 1'b1;
+    flush = do_flush;
+    clear = do_clear;
     reseed = do_reseed;
-    seed   = new_seed;
+    seed = new_seed;
     inject = word;
+    expected = '0;
     if (!do_flush) begin
-      base = do_clear ? 64'd0 : (do_reseed ? new_seed : model_ring);
-      if (do_reseed) begin
-        model_hold = new_seed;
-        model_threshold = threshold;
-        model_weight_en = weight_en;
-      end
-      model_ring = spec_ring_step(base);
-      if (cfg_ate) begin
-        width = 8 << cfg_ate_count_log2;
-        injected = model_ring;
-        for (int k = 0; k < width; k++) begin
-          injected[(2*k+1)%64] = injected[(2*k+1)%64] ^ word[k];
-        end
-        model_ring = injected;
-        model_hold = model_ring;
-      end else if (model_threshold == 0 || model_ring[3:0] >= model_threshold) begin
-        model_hold = model_ring;
-      end
+      if (do_clear) prpg_model.clear();
+      if (do_reseed) prpg_model.reseed(new_seed, threshold, weight_en);
+      if (cfg_ate) expected = prpg_model.step_ate(word, 8 << cfg_ate_count_log2);
+      else expected = prpg_model.step_bist();
     end
-    expected_at[cycle+LATENCY] = do_flush ? '0 :
-        spec_scan_in(model_hold, model_weight_en && !cfg_ate);
+    expected_at[cycle+LATENCY] = expected;
     @(negedge clk);
     step   = 1'b0;
     flush  = 1'b0;
@@ -176,12 +116,13 @@ module blh_prpg_tb;
     threshold = '0;
     weight_en = 1'b0;
     inject = '0;
-    model_ring = '0;
-    model_hold = '0;
-    model_threshold = '0;
-    model_weight_en = 1'b0;
-    for (int group = 0; group < NUM_WEIGHT_GROUPS; group++) begin
-      cfg_weight[group] = 4'($urandom_range(15));
+    begin
+      bit [3:0] codes[NUM_WEIGHT_GROUPS];
+      for (int group = 0; group < NUM_WEIGHT_GROUPS; group++) begin
+        cfg_weight[group] = 4'($urandom_range(15));
+        codes[group] = cfg_weight[group];
+      end
+      prpg_model.set_weights(codes);
     end
     repeat (3) @(negedge clk);
     rst_n = 1'b1;

@@ -3,6 +3,7 @@
 module blh_slice_ate_tb;
   import blh_build_pkg::*;
   import blh_pkg::*;
+  import blh_model_pkg::*;
 
   localparam int unsigned LENGTH = 12;
   localparam int unsigned INTERVALS = 2;
@@ -15,26 +16,6 @@ module blh_slice_ate_tb;
   localparam int unsigned TIMEOUT_CYCLES = 200000;
   localparam int unsigned PART = 0;
 
-  logic clk;
-  logic rst_n;
-  logic phase_ref;
-  blh_snap_word_t snap_word;
-  blh_glb_cfg_t glb_cfg;
-  blh_slice_down_t down;
-  blh_slice_up_t up;
-  logic [NUM_CHAINS-1:0] scan_in;
-  logic [NUM_CHAINS-1:0] scan_out;
-  logic scan_en;
-  logic [NUM_TP-1:0] tp_en;
-  logic [NUM_DOMAINS-1:0] cg_en;
-  logic clamp;
-  logic reset_req;
-  logic reset_done;
-  logic quiesce_req;
-  logic quiesce_ack;
-
-  blh_run_cfg_t cfg;
-  blh_table_entry_t table_entries[MAX_INTERVALS];
   logic [NUM_CHAINS-1:0] chain_pos[LENGTH];
   logic [NUM_CHAINS-1:0] domain_mask[NUM_DOMAINS];
   logic [NUM_CHANNELS-1:0] in_stream[$];
@@ -45,39 +26,8 @@ module blh_slice_ate_tb;
   int patterns_of[INTERVALS];
   blh_fail_record_t records[$];
   int errors;
-  int cycle;
-  logic [7:0] quiesce_delay;
-  logic [7:0] reset_delay;
 
-  blh_slice #(
-      .PARTITION(PART)
-  ) dut (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .por_n                 (rst_n),
-      .guard_freeze          (1'b0),
-      .phase_ref             (phase_ref),
-      .fabric_slice_snap_word(snap_word),
-      .fabric_slice_glb_cfg  (glb_cfg),
-      .fabric_slice_down     (down),
-      .slice_fabric_up       (up),
-      .part_scan_in          (scan_in),
-      .part_scan_out         (scan_out),
-      .part_scan_en          (scan_en),
-      .part_tp_en            (tp_en),
-      .part_cg_en            (cg_en),
-      .part_clamp            (clamp),
-      .part_reset_req        (reset_req),
-      .part_reset_done       (reset_done),
-      .part_quiesce_req      (quiesce_req),
-      .part_quiesce_ack      (quiesce_ack)
-  );
-
-  initial clk = 1'b0;
-  always #5 clk = !clk;
-
-  always @(posedge clk) cycle <= cycle + 1;
-  always @(negedge clk) phase_ref <= (cycle % 4 == 0);
+  `include "blh_slice_unit_common.svh"
 
   // Capture function, local to each domain
   function automatic logic [NUM_CHAINS-1:0] rotate(input logic [NUM_CHAINS-1:0] value,
@@ -121,115 +71,13 @@ module blh_slice_ate_tb;
     chain_pos <= next;
   end
 
-  // Handshakes of the partition
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      quiesce_delay <= '0;
-      reset_delay <= '0;
-      quiesce_ack <= 1'b0;
-      reset_done <= 1'b0;
-    end else begin
-      quiesce_delay <= {quiesce_delay[6:0], quiesce_req};
-      reset_delay <= {reset_delay[6:0], reset_req};
-      quiesce_ack <= quiesce_delay[2];
-      reset_done <= reset_delay[4];
-    end
-  end
-
-  // Reference stimulus and response, from the interface specification
-  function automatic logic [63:0] spec_ring_step(input logic [63:0] state);
-    logic [63:0] next;
-    next = {state[62:0], state[63]};
-    next[9] = next[9] ^ state[3];
-    next[26] = next[26] ^ state[13];
-    next[29] = next[29] ^ state[13];
-    next[55] = next[55] ^ state[49];
-    return next;
-  endfunction
-
-  function automatic logic spec_phase_bit(input logic [63:0] hold, input int chain);
-    int block;
-    block = chain / 64;
-    return hold[chain%64] ^ hold[(chain+21+2*block)%64] ^ hold[(chain+43+5*block)%64];
-  endfunction
-
-  function automatic logic [NUM_CHAINS-1:0] spec_scan_in(input logic [63:0] hold,
-                                                         input logic weighted);
-    logic [NUM_CHAINS-1:0] result;
-    for (int chain = 0; chain < NUM_CHAINS; chain++) begin
-      logic p0;
-      logic p1;
-      logic p2;
-      p0 = spec_phase_bit(hold, chain);
-      p1 = spec_phase_bit(hold, (chain + 1) % NUM_CHAINS);
-      p2 = spec_phase_bit(hold, (chain + 2) % NUM_CHAINS);
-      result[chain] = p0;
-      if (weighted) begin
-        case (int'(cfg.weight[chain/8]))
-          1: result[chain] = p0 & p1;
-          2: result[chain] = p0 | p1;
-          3: result[chain] = p0 & p1 & p2;
-          4: result[chain] = p0 | p1 | p2;
-          default: result[chain] = p0;
-        endcase
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic logic [NUM_CHANNELS-1:0] spec_compact(input logic [NUM_CHAINS-1:0] bits);
-    logic [NUM_CHANNELS-1:0] lanes;
-    lanes = '0;
-    for (int chain = 0; chain < NUM_CHAINS; chain++) begin
-      if (!unload_mask[chain]) begin
-        int a;
-        int g;
-        int pair_number;
-        int count;
-        int d1;
-        int d2;
-        a = chain % 8;
-        g = chain / 8;
-        pair_number = g % 21;
-        count = 0;
-        d1 = 0;
-        d2 = 0;
-        for (int first = 1; first <= 6; first++) begin
-          for (int second = first + 1; second <= 7; second++) begin
-            if (count == pair_number) begin
-              d1 = first;
-              d2 = second;
-            end
-            count++;
-          end
-        end
-        lanes[8*(g%(NUM_CHANNELS/8))+a] ^= bits[chain];
-        lanes[8*((g+1)%(NUM_CHANNELS/8))+(a+d1)%8] ^= bits[chain];
-        lanes[8*((g+2)%(NUM_CHANNELS/8))+(a+d2)%8] ^= bits[chain];
-      end
-    end
-    return lanes;
-  endfunction
-
-  function automatic logic [63:0] spec_misr(input logic [63:0] state,
-                                            input logic [NUM_CHANNELS-1:0] lanes);
-    logic [63:0] vector;
-    vector = '0;
-    for (int lane = 0; lane < NUM_CHANNELS; lane++) begin
-      vector[lane*64/NUM_CHANNELS] = lanes[lane];
-    end
-    return {state[62:0], 1'b0} ^ (state[63] ? 64'h1B : 64'h0) ^ vector;
-  endfunction
-
   function automatic logic [NUM_CHANNELS-1:0] random_word();
     return NUM_CHANNELS'({$urandom, $urandom});
   endfunction
 
-  function automatic logic [NUM_CHANNELS-1:0] spec_fold(input logic [NUM_CHANNELS-1:0] lanes);
-    logic [NUM_CHANNELS-1:0] word;
-    word = '0;
-    for (int lane = 0; lane < NUM_CHANNELS; lane++) word[lane%WIDTH] ^= lanes[lane];
-    return word;
+  // Output word of one unload shift under the current unload mask
+  function automatic logic [NUM_CHANNELS-1:0] unload_word(input logic [NUM_CHAINS-1:0] bits);
+    return compactor_model.fold(compactor_model.compact(bits, unload_mask), WIDTH);
   endfunction
 
   // Build the input stream and the output words it must produce
@@ -238,7 +86,6 @@ module blh_slice_ate_tb;
     logic [NUM_CHAINS-1:0] loaded[LENGTH];
     logic [NUM_CHAINS-1:0] response[LENGTH];
     logic have_response;
-    logic [63:0] ring;
     int total;
     total = 0;
     for (int interval = 0; interval < INTERVALS; interval++) total += patterns_of[interval];
@@ -254,22 +101,20 @@ module blh_slice_ate_tb;
         end
       end
       if (pattern == total) begin
-        for (int j = 0; j < LENGTH; j++)
-        expected_out.push_back(spec_fold(spec_compact(response[j])));
+        for (int j = 0; j < LENGTH; j++) expected_out.push_back(unload_word(response[j]));
         break;
       end
-      ring = '0;
+      prpg_model.clear();
       for (int step = 0; step < INIT_CYCLES + LENGTH; step++) begin
         logic [NUM_CHANNELS-1:0] word;
+        logic [  NUM_CHAINS-1:0] bits;
         word = random_word();
         in_stream.push_back(word);
-        ring = spec_ring_step(ring);
-        for (int k = 0; k < WIDTH; k++) ring[(2*k+1)%64] ^= word[k];
-        if (step >= INIT_CYCLES) loaded[step-INIT_CYCLES] = spec_scan_in(ring, 1'b0);
+        bits = prpg_model.step_ate(word, WIDTH);
+        if (step >= INIT_CYCLES) loaded[step-INIT_CYCLES] = bits;
       end
       if (have_response) begin
-        for (int j = 0; j < LENGTH; j++)
-        expected_out.push_back(spec_fold(spec_compact(response[j])));
+        for (int j = 0; j < LENGTH; j++) expected_out.push_back(unload_word(response[j]));
       end
       pos = loaded;
       for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
@@ -289,11 +134,7 @@ module blh_slice_ate_tb;
       fork
         begin
           automatic int entry = int'(up.prefetch.entry);
-          repeat (TABLE_LATENCY) @(posedge clk);
-          down.table_rsp.valid <= 1'b1;
-          down.table_rsp.partition <= PART_W'(PART);
-          down.table_rsp.entry <= INTERVAL_W'(entry);
-          down.table_rsp.data <= table_entries[entry];
+          reply_table(entry, TABLE_LATENCY);
         end
       join_none
     end
@@ -327,21 +168,6 @@ module blh_slice_ate_tb;
       join_none
     end
   end
-
-  task automatic send_snapshot();
-    logic [RUN_CFG_WORDS*32-1:0] bits;
-    bits = '0;
-    bits[RUN_CFG_W-1:0] = cfg;
-    for (int word = 0; word < RUN_CFG_WORDS; word++) begin
-      @(negedge clk);
-      snap_word.valid = 1'b1;
-      snap_word.partition = PART_W'(PART);
-      snap_word.index = RUN_CFG_IDX_W'(word);
-      snap_word.data = bits[word*32+:32];
-    end
-    @(negedge clk);
-    snap_word.valid = 1'b0;
-  endtask
 
   initial begin
     int waited;

@@ -3,6 +3,7 @@
 module blh_slice_smoke_tb;
   import blh_build_pkg::*;
   import blh_pkg::*;
+  import blh_model_pkg::*;
 
   localparam int unsigned LENGTH = 12;
   localparam int unsigned INTERVALS = 3;
@@ -12,26 +13,6 @@ module blh_slice_smoke_tb;
   localparam int unsigned PART = 0;
   localparam int SCENARIO_ORDER[5] = '{0, 2, 3, 4, 1};
 
-  logic clk;
-  logic rst_n;
-  logic phase_ref;
-  blh_snap_word_t snap_word;
-  blh_glb_cfg_t glb_cfg;
-  blh_slice_down_t down;
-  blh_slice_up_t up;
-  logic [NUM_CHAINS-1:0] scan_in;
-  logic [NUM_CHAINS-1:0] scan_out;
-  logic scan_en;
-  logic [NUM_TP-1:0] tp_en;
-  logic [NUM_DOMAINS-1:0] cg_en;
-  logic clamp;
-  logic reset_req;
-  logic reset_done;
-  logic quiesce_req;
-  logic quiesce_ack;
-
-  blh_run_cfg_t cfg;
-  blh_table_entry_t table_entries[MAX_INTERVALS];
   logic [NUM_CHAINS-1:0] chain_pos[LENGTH];
   logic [NUM_CHAINS-1:0] domain_mask[NUM_DOMAINS];
   logic [63:0] expected_signature[INTERVALS];
@@ -45,39 +26,8 @@ module blh_slice_smoke_tb;
   bit stopped_seen;
   bit dropped_seen;
   bit rerun_seen;
-  int cycle;
-  logic [7:0] quiesce_delay;
-  logic [7:0] reset_delay;
 
-  blh_slice #(
-      .PARTITION(PART)
-  ) dut (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .por_n                 (rst_n),
-      .guard_freeze          (1'b0),
-      .phase_ref             (phase_ref),
-      .fabric_slice_snap_word(snap_word),
-      .fabric_slice_glb_cfg  (glb_cfg),
-      .fabric_slice_down     (down),
-      .slice_fabric_up       (up),
-      .part_scan_in          (scan_in),
-      .part_scan_out         (scan_out),
-      .part_scan_en          (scan_en),
-      .part_tp_en            (tp_en),
-      .part_cg_en            (cg_en),
-      .part_clamp            (clamp),
-      .part_reset_req        (reset_req),
-      .part_reset_done       (reset_done),
-      .part_quiesce_req      (quiesce_req),
-      .part_quiesce_ack      (quiesce_ack)
-  );
-
-  initial clk = 1'b0;
-  always #5 clk = !clk;
-
-  always @(posedge clk) cycle <= cycle + 1;
-  always @(negedge clk) phase_ref <= (cycle % 4 == 0);
+  `include "blh_slice_unit_common.svh"
 
   // Capture function, local to each domain
   function automatic logic [NUM_CHAINS-1:0] rotate(input logic [NUM_CHAINS-1:0] value,
@@ -122,106 +72,6 @@ module blh_slice_smoke_tb;
     chain_pos <= next;
   end
 
-  // Handshakes of the partition
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      quiesce_delay <= '0;
-      reset_delay <= '0;
-      quiesce_ack <= 1'b0;
-      reset_done <= 1'b0;
-    end else begin
-      quiesce_delay <= {quiesce_delay[6:0], quiesce_req};
-      reset_delay <= {reset_delay[6:0], reset_req};
-      quiesce_ack <= quiesce_delay[2];
-      reset_done <= reset_delay[4];
-    end
-  end
-
-  // Reference stimulus and response, from the interface specification
-  function automatic logic [63:0] spec_ring_step(input logic [63:0] state);
-    logic [63:0] next;
-    next = {state[62:0], state[63]};
-    next[9] = next[9] ^ state[3];
-    next[26] = next[26] ^ state[13];
-    next[29] = next[29] ^ state[13];
-    next[55] = next[55] ^ state[49];
-    return next;
-  endfunction
-
-  function automatic logic spec_phase_bit(input logic [63:0] hold, input int chain);
-    int block;
-    block = chain / 64;
-    return hold[chain%64] ^ hold[(chain+21+2*block)%64] ^ hold[(chain+43+5*block)%64];
-  endfunction
-
-  function automatic logic [NUM_CHAINS-1:0] spec_scan_in(input logic [63:0] hold,
-                                                         input logic weighted);
-    logic [NUM_CHAINS-1:0] result;
-    for (int chain = 0; chain < NUM_CHAINS; chain++) begin
-      logic p0;
-      logic p1;
-      logic p2;
-      p0 = spec_phase_bit(hold, chain);
-      p1 = spec_phase_bit(hold, (chain + 1) % NUM_CHAINS);
-      p2 = spec_phase_bit(hold, (chain + 2) % NUM_CHAINS);
-      result[chain] = p0;
-      if (weighted) begin
-        case (int'(cfg.weight[chain/8]))
-          1: result[chain] = p0 & p1;
-          2: result[chain] = p0 | p1;
-          3: result[chain] = p0 & p1 & p2;
-          4: result[chain] = p0 | p1 | p2;
-          default: result[chain] = p0;
-        endcase
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic logic [NUM_CHANNELS-1:0] spec_compact(input logic [NUM_CHAINS-1:0] bits);
-    logic [NUM_CHANNELS-1:0] lanes;
-    lanes = '0;
-    for (int chain = 0; chain < NUM_CHAINS; chain++) begin
-      if (!cfg.chain_mask[chain]) begin
-        int a;
-        int g;
-        int pair_number;
-        int count;
-        int d1;
-        int d2;
-        a = chain % 8;
-        g = chain / 8;
-        pair_number = g % 21;
-        count = 0;
-        d1 = 0;
-        d2 = 0;
-        for (int first = 1; first <= 6; first++) begin
-          for (int second = first + 1; second <= 7; second++) begin
-            if (count == pair_number) begin
-              d1 = first;
-              d2 = second;
-            end
-            count++;
-          end
-        end
-        lanes[8*(g%(NUM_CHANNELS/8))+a] ^= bits[chain];
-        lanes[8*((g+1)%(NUM_CHANNELS/8))+(a+d1)%8] ^= bits[chain];
-        lanes[8*((g+2)%(NUM_CHANNELS/8))+(a+d2)%8] ^= bits[chain];
-      end
-    end
-    return lanes;
-  endfunction
-
-  function automatic logic [63:0] spec_misr(input logic [63:0] state,
-                                            input logic [NUM_CHANNELS-1:0] lanes);
-    logic [63:0] vector;
-    vector = '0;
-    for (int lane = 0; lane < NUM_CHANNELS; lane++) begin
-      vector[lane*64/NUM_CHANNELS] = lanes[lane];
-    end
-    return {state[62:0], 1'b0} ^ (state[63] ? 64'h1B : 64'h0) ^ vector;
-  endfunction
-
   // Work out every interval and pattern signature of the run
   task automatic build_expected();
     logic [NUM_CHAINS-1:0] pos[LENGTH];
@@ -230,42 +80,36 @@ module blh_slice_smoke_tb;
     logic have_response;
     int response_interval;
     int response_pattern;
-    logic [63:0] misr;
-    logic [63:0] pattern_misr;
-    logic [63:0] ring;
-    logic [63:0] hold;
+    blh_misr_model misr;
+    blh_misr_model pattern_misr;
+    misr = new();
+    pattern_misr = new();
+    model_weights();
     have_response = 1'b0;
     response_interval = 0;
     response_pattern = 0;
-    misr = '0;
+    misr.clear();
     for (int interval = 0; interval <= INTERVALS; interval++) begin
       int count;
       count = (interval < INTERVALS) ? patterns_of[interval] : 1;
       if (interval < INTERVALS) begin
-        ring = table_entries[interval].seed;
-        hold = ring;
+        prpg_model.reseed(table_entries[interval].seed, table_entries[interval].ctrl.hold_threshold,
+                          table_entries[interval].ctrl.weight_en);
       end
       for (int pattern = 0; pattern < count; pattern++) begin
-        pattern_misr = '0;
+        pattern_misr.clear();
         for (int j = 0; j < LENGTH; j++) begin
-          if (interval < INTERVALS) begin
-            ring = spec_ring_step(ring);
-            if (table_entries[interval].ctrl.hold_threshold == 0
-                || ring[3:0] >= table_entries[interval].ctrl.hold_threshold) begin
-              hold = ring;
-            end
-            loaded[j] = spec_scan_in(hold, table_entries[interval].ctrl.weight_en);
-          end
+          if (interval < INTERVALS) loaded[j] = prpg_model.step_bist();
           if (have_response) begin
-            misr = spec_misr(misr, spec_compact(response[j]));
-            pattern_misr = spec_misr(pattern_misr, spec_compact(response[j]));
+            misr.step(compactor_model.compact(response[j], cfg.chain_mask));
+            pattern_misr.step(compactor_model.compact(response[j], cfg.chain_mask));
           end
         end
         if (have_response) begin
-          expected_pattern_signature[response_interval][response_pattern] = pattern_misr;
+          expected_pattern_signature[response_interval][response_pattern] = pattern_misr.state;
           if (response_pattern == patterns_of[response_interval] - 1) begin
-            expected_signature[response_interval] = misr;
-            misr = '0;
+            expected_signature[response_interval] = misr.state;
+            misr.clear();
           end
         end
         if (interval == INTERVALS) break;
@@ -292,16 +136,17 @@ module blh_slice_smoke_tb;
       fork
         begin
           automatic int entry = int'(up.prefetch.entry);
-          repeat (TABLE_LATENCY) @(posedge clk);
-          down.table_rsp.valid <= 1'b1;
-          down.table_rsp.partition <= PART_W'(PART);
-          down.table_rsp.entry <= INTERVAL_W'(entry);
-          down.table_rsp.data <= table_entries[entry];
+          reply_table(entry, TABLE_LATENCY);
         end
       join_none
     end
     if (up.status.stopped && down.ctrl.hold) stopped_seen = 1'b1;
-    if (up.status.record_dropped) dropped_seen = 1'b1;
+    if (up.status.record_dropped) begin
+      dropped_seen = 1'b1;
+
+      // Return the credit of a record the full log gave up on
+      if (!credit_enable) down.ctrl.record_credit <= 1'b1;
+    end
     if (up.status.rerun_active) rerun_seen = 1'b1;
     if (hold_enable && (cycle % 97 == 0)) down.ctrl.hold <= 1'b1;
     if (cycle % 97 == 20 + scenario) down.ctrl.hold <= 1'b0;
@@ -320,21 +165,6 @@ module blh_slice_smoke_tb;
       down.ctrl.rerun_grant <= 1'b1;
     end
   end
-
-  task automatic send_snapshot();
-    logic [RUN_CFG_WORDS*32-1:0] bits;
-    bits = '0;
-    bits[RUN_CFG_W-1:0] = cfg;
-    for (int word = 0; word < RUN_CFG_WORDS; word++) begin
-      @(negedge clk);
-      snap_word.valid = 1'b1;
-      snap_word.partition = PART_W'(PART);
-      snap_word.index = RUN_CFG_IDX_W'(word);
-      snap_word.data = bits[word*32+:32];
-    end
-    @(negedge clk);
-    snap_word.valid = 1'b0;
-  endtask
 
   // Scenarios: 0 plain, 1 ratioed domains under hold, 2 log stall and drop,
   // 3 rerun over its time limit, 4 abort in mid-run
@@ -439,7 +269,7 @@ module blh_slice_smoke_tb;
     expected_records = 1 + patterns_of[1];
     if (scenario == 2) begin
       expected_bitmap  = 16'h0003;
-      expected_records = 1;
+      expected_records = 2;
     end
     if (scenario == 4) begin
       expected_result = RESULT_ABORTED;
@@ -473,11 +303,11 @@ module blh_slice_smoke_tb;
       blh_fail_record_t record;
       int interval;
       record   = records[index];
-      interval = (scenario == 2) ? 0 : 1;
+      interval = (scenario == 2) ? index : 1;
       $display("slice smoke: record kind %0d interval %0d pattern %0d actual %h", record.kind,
                record.interval, record.pattern, record.actual);
       if (scenario == 4) continue;
-      if (index == 0) begin
+      if (index == 0 || scenario == 2) begin
         if (record.kind != RECORD_INTERVAL || record.interval != interval
             || record.actual != expected_signature[interval]
             || record.expected != table_entries[interval].golden) begin

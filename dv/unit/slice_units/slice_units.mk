@@ -11,7 +11,6 @@ SLICE_UNITS_SRC = rtl/blh_pkg.sv \
 	rtl/common/blh_sync.sv \
 	rtl/common/blh_fifo.sv \
 	rtl/common/blh_pipe.sv \
-	rtl/slice/blh_seq_pkg.sv \
 	rtl/slice/blh_part_seq.sv \
 	rtl/slice/blh_part_guard.sv \
 	rtl/slice/blh_clk_ctrl.sv \
@@ -25,6 +24,9 @@ SLICE_UNITS_SRC = rtl/blh_pkg.sv \
 	rtl/chk/blh_common_binds.sv \
 	rtl/chk/blh_slice_chk.sv \
 	rtl/chk/blh_slice_binds.sv
+
+# Reference model and shared plumbing of the testbenches
+SLICE_UNITS_TB_SRC = +incdir+dv/unit/slice_units -f dv/model/blh_model.f
 
 SLICE_UNITS_TARGETS := $(foreach build,$(SLICE_UNITS_BUILDS),\
 	$(addprefix test-slice-units-$(build)-,$(SLICE_UNITS_TESTS)))
@@ -42,7 +44,8 @@ $(SLICE_UNITS_TARGETS): test-slice-units-%:
 	  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	    --x-assign unique --x-initial unique --build-jobs 2 -j 2 \
 	    --top-module $$test --Mdir $$out/obj -o sim \
-	    rtl/build/$$build/blh_build_pkg.sv $(SLICE_UNITS_SRC) dv/unit/slice_units/$$test.sv \
+	    rtl/build/$$build/blh_build_pkg.sv $(SLICE_UNITS_SRC) $(SLICE_UNITS_TB_SRC) \
+	    dv/unit/slice_units/$$test.sv \
 	    > $$out/build.log 2>&1 || { tail -n 30 $$out/build.log; exit 1; }; \
 	  echo "[slice_units] running $$test ($$build build), seed $(SLICE_UNITS_SEED)"; \
 	  $$out/obj/sim +verilator+seed+$(SLICE_UNITS_SEED) +verilator+rand+reset+2 > $$out/run.log 2>&1; \
