@@ -25,14 +25,14 @@ that covers it. A second review of the plan added the cases R-01 to R-04.
        first load has reached the MISR, and the last interval after the
        flush. The reseed loads the hold register too. A rerun keeps the MISR
        off for its first unload and ends with its own flush.
-     - Slice test ``dr01_defect`` and top-level test ``dr01_top`` in both builds (``make test-slice``, ``make test-top``).
+     - Slice test ``dr01_defect`` and top-level tests ``dr01_top`` and ``diag_rerun`` in both builds (``make test-slice``, ``make test-top``). ``diag_rerun`` reads every interval and pattern record back, including a defect seen only by the run's last pattern.
    * - DR-02
      - Budget 8, one run of cost 6, software writes 4. The run is held for
        ever and blocks every later admission.
      - High
      - A held run whose cost alone exceeds the budget, or that stays held
        past the hold limit, ends through the abort exit with BUDGET.
-     - Directed budget-below-cost and hold-limit cases in ``make test-sched``.
+     - Directed budget-below-cost and hold-limit cases in ``make test-sched``. Budget written below a running partition's cost, and holds that reach the hold limit, in ``random_traffic`` in ``make test-top`` (both builds, four seeds).
    * - DR-03
      - Budget 10, runs A and B of cost 5 and C of cost 4 pending. Software
        writes 6 and B is held. B stopped counting at once but kept shifting,
@@ -40,7 +40,7 @@ that covers it. A second review of the plan added the cases R-01 to R-04.
      - High
      - A held run counts until its slice reports that it has stopped.
        Nothing is admitted or resumed while a decrease is pending.
-     - The DR-03 case and random budget writes in ``make test-sched``, with the budget invariant asserted every cycle in the scheduler checker.
+     - The DR-03 case and random budget writes in ``make test-sched``, with the budget invariant asserted every cycle in the scheduler checker. Random budget writes under concurrent runs, decreases timed onto reseed boundaries, and the shift activity at the partition ports checked against the budget every cycle, in ``random_traffic`` in ``make test-top`` (both builds, four seeds).
    * - DR-04
      - The 8-cycle overhead held only for one 1:1 domain. Four 1:1 domains
        captured in sequence cost 11 cycles.
@@ -56,7 +56,7 @@ that covers it. A second review of the plan added the cases R-01 to R-04.
      - Every partition-facing output sits in the ``por_n`` guard. A warm
        reset freezes it and forces ``cg_en`` off for an out-of-service
        partition. Recovery resumes the handshakes from the frozen state.
-     - ``warm_reset_states`` in ``make test-slice`` (every sequencer state and handshake phase) and the warm-reset sweep of ``make test-part-seq``.
+     - ``warm_reset_states`` in ``make test-slice`` (every sequencer state and handshake phase) and the warm-reset sweep of ``make test-part-seq``. At the top level in both builds, ``reset_warm`` asserts ``rst_n`` with partitions in the capture window, mid-shift, the quiesce wait, recovery, a diagnosis rerun and the ``reset_done`` fall, while APB and TAP are busy. ``reset_warm_short``, ``reset_warm_snapshot``, ``reset_por`` and ``reset_trst`` cover a one-cycle ``rst_n``, ``rst_n`` during a snapshot, and each other reset alone.
    * - DR-06
      - A reset-done timeout left a partition faulted, and a warm reset erased
        that. Recovery waited for ever, nothing reported it, and a new run was
@@ -65,35 +65,35 @@ that covers it. A second review of the plan added the cases R-01 to R-04.
      - The faulted flag and code sit in the guard, recovery has the
        reset-done timeout, and the scheduler admits no run to a guarded,
        recovering or faulted slice. Recovery ends with a fault report.
-     - Faulted partitions across a warm reset, recovery timeouts and recover commands in ``make test-part-seq``. Admission to a recovering or faulted slice is checked in ``make test-sched``.
+     - Faulted partitions across a warm reset, recovery timeouts and recover commands in ``make test-part-seq``. Admission to a recovering or faulted slice is checked in ``make test-sched``. The top-level test ``reset_warm_faulted`` in both builds holds ``reset_done`` low until the reset timeout, asserts ``rst_n``, then requests the partition from the safety manager and checks that it stays faulted and is not admitted until ``CMD_RECOVER``.
    * - DR-07
      - Every ATE run hung at the final flush, which waited for input data,
        and the last unload had no mask.
      - Medium
      - The stream ends with the final mask words only, and the flush waits
        for output room alone.
-     - ``ate_run`` in ``make test-slice`` and ``make test-top``, both builds, every output word checked including the final unload.
+     - ``ate_run`` in ``make test-slice`` and ``make test-top``, both builds, every output word checked including the final unload. In ``make test-top`` on both builds, ``ate_groups`` runs on 1, 2 and 4 owned groups (one in the small build) with the lanes folded to the owned width, ``ate_random`` adds random valid and ready with long stalls and X sources masked and unmasked, ``ate_abort`` runs the same groups again after an abort with input beats queued, and ``ate_concurrent`` runs two ATE partitions beside BIST runs with refused owner writes and requests.
    * - DR-08
      - With the fault-report stream stalled, a second failure of one
        partition overwrote or dropped the first report.
      - Medium
      - A partition whose previous report has not been taken is not admitted
        again.
-     - Fault ready held low over repeated failing runs in ``make test-sched`` and ``make test-diag``.
+     - Fault ready held low over repeated failing runs in ``make test-sched``, ``make test-diag`` and the top-level test ``diag_multi``, which also holds it low in stretches while every partition fails. Fault ready held low for random stretches while failing, aborted and refused runs end, with every report matched once, in ``random_traffic`` in ``make test-top`` (both builds, four seeds).
    * - DR-09
      - Sixteen slices with short intervals each needed three table reads per
        interval through one port and stalled about 27 cycles per boundary.
      - Medium
      - The active table returns a whole entry per read, a snapshot writes one
        entry per cycle, and each slice prefetches one interval ahead.
-     - Prefetch waits behind a snapshot are measured in ``make test-access`` (at most one snapshot). The sixteen-slice boundary measurement is not run yet.
+     - Prefetch waits behind a snapshot are measured in ``make test-access`` (at most one snapshot). The top-level test ``dr09_boundaries`` runs every slice of each build in short intervals (one or two patterns of length 20, then 24 patterns of length 1 with no dead time) while partition 0 is admitted again and again, and prints the cycles each slice loses at its boundaries. Every slice whose interval outlasts the prefetch bound lost no cycle, as the test requires. Partition 0, whose intervals of 7 (small) and 9 (large) cycles are too short to hide a prefetch, lost at most 20 and 33 cycles.
    * - DR-10
      - A diagnosis rerun logged thousands of records into a small FIFO and
        dropped them after the stall limit, often the failing one.
      - Medium
      - One rerun at a time. A rerun stalls without dropping, up to a rerun
        time limit that ends it with an overflow status.
-     - Reruns at the rerun limit in ``make test-diag`` and in the slice unit tests (``make test-slice-units``).
+     - Reruns at the rerun limit in ``make test-diag`` and in the slice unit tests (``make test-slice-units``). At the top level ``diag_log_full`` drains a full log slowly during a rerun, lets a rerun reach the limit and aborts one while it waits, and ``diag_multi`` checks that reruns of several partitions never overlap.
    * - DR-11
      - APB staged the low half of one table word, TAP wrote the high half of
        another, and TAP's commit took APB's staged half.
@@ -109,7 +109,7 @@ that covers it. A second review of the plan added the cases R-01 to R-04.
      - The 64-cycle bound runs from the quiesce acknowledge until
        ``reset_done`` rises. Before it an abort withdraws ``quiesce_req``.
        After it the release completes.
-     - ``abort_states`` in ``make test-slice`` (every state, including between launch and capture, cycles measured) and the abort sweep of ``make test-part-seq``.
+     - ``abort_states`` in ``make test-slice`` (every state, including between launch and capture, cycles measured) and the abort sweep of ``make test-part-seq``. Aborts from both sources while pending, in the request cycle, in the quiesce wait, in shift, after a capture pulse, in the reset handshake and in release, with the bound measured from shift and capture, in ``random_traffic`` in ``make test-top`` (both builds, four seeds).
    * - R-01
      - ``rst_n`` falls just before a ``clk`` edge. The sequencers clear
        asynchronously while the guard samples them, so a clamp can drop on
@@ -134,7 +134,7 @@ that covers it. A second review of the plan added the cases R-01 to R-04.
      - ``UPDATE_MASK`` (writable after lock) makes the scheduler pass over a
        partition while software rewrites it. A snapshot that has begun holds
        off the writes until it ends.
-     - The update-mask case in ``make test-sched``.
+     - The update-mask case in ``make test-sched``. Rewrites of running and pending partitions under ``UPDATE_MASK`` with the periodic timer running, and of running partitions without it, each run checked against the version it snapshotted, in ``random_traffic`` in ``make test-top`` (both builds, four seeds).
    * - R-04
      - ``reset_done`` or ``quiesce_ack`` stays high after its request falls.
        The run never ends and its cost stays counted.
@@ -143,3 +143,27 @@ that covers it. A second review of the plan added the cases R-01 to R-04.
        acknowledge to be low before a request rises. Expiry reports a fault,
        releases the cost and keeps an out-of-service partition clamped.
      - Every row of the timeout table in ``make test-part-seq`` and ``timeouts`` in ``make test-slice``.
+   * - DR-13
+     - Depth 3, a partition in mid-shift. ``rst_n`` clears the run registers,
+       so recovery reads a depth of 0, drops ``scan_en`` and raises
+       ``reset_req`` two cycles later while the scan cells still see 1. Once
+       the exit restores the domain clocks, edges land on a moving scan
+       enable.
+     - Medium
+     - Recovery, and an abort during recovery, always waits the largest
+       depth (3 cycles) after its own ``scan_en`` drop before it raises
+       ``reset_req``.
+     - Slice tests ``depth_warm_reset`` (mid-shift, launch and dead time, and
+       an abort in recovery) and top-level test ``depth_warm_reset``, with the
+       invariant checker watching the scan cells.
+   * - DR-14
+     - Depth 3, ``por_n`` alone while a partition shifts. The guard returns
+       to mission values at once, and the pipeline still carries ``scan_en``
+       = 1 for 3 cycles while every domain clock runs.
+     - Low
+     - The pipeline flops are reset with the partition, and the integration
+       rule makes ``por_n`` reset every partition while it is asserted. The
+       testbench partitions follow the rule.
+     - Slice test ``depth_por`` and top-level test ``depth_por``, which check
+       the scan cells in every cycle of ``por_n`` and run again at depth 3
+       afterwards.

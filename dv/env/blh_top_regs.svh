@@ -37,6 +37,7 @@ class blh_top_regs;
 
   // Window offsets
   localparam bit [7:0] RUN_CTRL = 8'h00;
+  localparam bit [7:0] TIMING = 8'h04;
   localparam bit [7:0] EXPECTED_CRC = 8'h18;
   localparam bit [7:0] RESULT = 8'h20;
   localparam bit [7:0] STATUS = 8'h24;

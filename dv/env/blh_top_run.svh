@@ -121,6 +121,7 @@ class blh_top_run;
     value.chain_len = TB_LENGTH_W'(cfg.chain_length);
     value.dead_pre = 4'(cfg.dead_pre);
     value.dead_post = 4'(cfg.dead_post);
+    value.se_depth = 2'(cfg.se_depth);
     for (int unsigned d = 0; d < DOMAINS; d++) begin
       value.pulses[d]  = 3'(cfg.pulses[d]);
       value.stagger[d] = 4'(cfg.stagger[d]);
@@ -133,6 +134,7 @@ class blh_top_run;
   function void apply_knobs(ref blh_tb_part_knobs_t knobs);
     knobs.chain_len = TB_LENGTH_W'(cfg.chain_length);
     knobs.x_chains  = x_chains;
+    knobs.se_depth  = 2'(cfg.se_depth);
     for (int unsigned slot = 0; slot < DEFECT_SLOTS; slot++) knobs.defect[slot] = '0;
     if (defect_enable && defect_window >= 0) begin
       knobs.defect[0].enable = 1'b1;

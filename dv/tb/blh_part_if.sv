@@ -35,6 +35,7 @@ interface blh_part_if
   logic [NUM_PARTITIONS-1:0][NUM_DOMAINS-1:0] domain_edge;
   logic [NUM_PARTITIONS-1:0][NUM_DOMAINS-1:0] edge_strobe;
   logic [NUM_PARTITIONS-1:0] in_service;
+  logic [NUM_PARTITIONS-1:0] cell_scan_en;
   logic [NUM_PARTITIONS-1:0] shift_pulse;
   logic [NUM_PARTITIONS-1:0] capture_edge;
   int unsigned mission_errors[NUM_PARTITIONS];

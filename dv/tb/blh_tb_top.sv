@@ -115,6 +115,7 @@ module blh_tb_top #(
     int unsigned generic_neighbour_errors;
     int unsigned generic_protocol_errors;
     logic generic_in_service;
+    logic generic_cell_scan_en;
     logic generic_shift_pulse;
     logic generic_capture_edge;
     logic [NUM_DOMAINS-1:0] generic_edge_strobe;
@@ -144,6 +145,7 @@ module blh_tb_top #(
         .in_service      (generic_in_service),
         .quiesced        (),
         .domain_reset    (),
+        .cell_scan_en    (generic_cell_scan_en),
         .edge_strobe     (generic_edge_strobe),
         .shift_pulse     (generic_shift_pulse),
         .capture_edge    (generic_capture_edge),
@@ -173,6 +175,7 @@ module blh_tb_top #(
       int unsigned sample_neighbour_errors;
       int unsigned sample_protocol_errors;
       logic sample_in_service;
+      logic sample_cell_scan_en;
       logic sample_shift_pulse;
       logic sample_capture_edge;
       logic [NUM_DOMAINS-1:0] sample_edge_strobe;
@@ -202,6 +205,7 @@ module blh_tb_top #(
           .in_service      (sample_in_service),
           .quiesced        (),
           .domain_reset    (),
+          .cell_scan_en    (sample_cell_scan_en),
           .edge_strobe     (sample_edge_strobe),
           .shift_pulse     (sample_shift_pulse),
           .capture_edge    (sample_capture_edge),
@@ -223,6 +227,7 @@ module blh_tb_top #(
       assign part_if.reset_done[p] = sample_select ? sample_reset_done : generic_reset_done;
       assign part_if.quiesce_ack[p] = sample_select ? sample_quiesce_ack : generic_quiesce_ack;
       assign part_if.in_service[p] = sample_select ? sample_in_service : generic_in_service;
+      assign part_if.cell_scan_en[p] = sample_select ? sample_cell_scan_en : generic_cell_scan_en;
       assign part_if.shift_pulse[p] = sample_select ? sample_shift_pulse : generic_shift_pulse;
       assign part_if.capture_edge[p] = sample_select ? sample_capture_edge : generic_capture_edge;
       assign part_if.edge_strobe[p] = sample_select ? sample_edge_strobe : generic_edge_strobe;
@@ -238,6 +243,7 @@ module blh_tb_top #(
       assign part_if.reset_done[p] = generic_reset_done;
       assign part_if.quiesce_ack[p] = generic_quiesce_ack;
       assign part_if.in_service[p] = generic_in_service;
+      assign part_if.cell_scan_en[p] = generic_cell_scan_en;
       assign part_if.shift_pulse[p] = generic_shift_pulse;
       assign part_if.capture_edge[p] = generic_capture_edge;
       assign part_if.edge_strobe[p] = generic_edge_strobe;
@@ -262,6 +268,8 @@ module blh_tb_top #(
         .domain_edge      (domain_edge[p]),
         .scan_in          (part_if.scan_in[p]),
         .scan_en          (part_if.scan_en[p]),
+        .cell_scan_en     (part_if.cell_scan_en[p]),
+        .se_depth         (part_if.knobs[p].se_depth),
         .tp_en            (part_if.tp_en[p]),
         .cg_en            (part_if.cg_en[p]),
         .clamp            (part_if.clamp[p]),

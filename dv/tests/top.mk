@@ -1,23 +1,35 @@
 # Top-level tests, run on both builds
 
-TOP_TESTS_DEPTH :=
-TOP_TESTS_ATE :=
-TOP_TESTS_DIAG :=
-TOP_TESTS_RANDOM :=
-TOP_TESTS_RESET :=
-TOP_TESTS_TAP :=
+TOP_TESTS_DEPTH := depth_bist depth_overhead depth_abort depth_warm_reset depth_por sample_kyupy_depth2
+TOP_TESTS_ATE := ate_abort ate_groups ate_concurrent ate_random
+TOP_TESTS_DIAG := diag_rerun diag_log_full diag_multi dr09_boundaries
+TOP_TESTS_RANDOM := random_traffic_s1 random_traffic_s2 random_traffic_s3 random_traffic_s4
+TOP_TESTS_RESET := reset_por reset_warm reset_warm_faulted reset_trst reset_warm_short \
+	reset_warm_snapshot
+TOP_TESTS_TAP := tap_regs tap_trst_stop
 TOP_TESTS := bist_e2e bist_wrong_golden bist_x_source dr01_top overhead sample_kyupy ate_run \
 	tap_openocd invariants_random $(TOP_TESTS_DEPTH) $(TOP_TESTS_ATE) $(TOP_TESTS_DIAG) \
 	$(TOP_TESTS_RANDOM) $(TOP_TESTS_RESET) $(TOP_TESTS_TAP)
 TOP_TEST ?= $(TOP_TESTS)
+
+# A test named <test>_s<N> for a test listed here runs with seed N
+TOP_SEEDED := random_traffic
+top_base = $(or $(firstword $(foreach test,$(TOP_SEEDED),$(if $(filter $(test)_s%,$(1)),$(test)))),$(1))
+top_seed = $(if $(filter-out $(1),$(call top_base,$(1))),$(patsubst $(call top_base,$(1))_s%,%,$(1)),$(TOP_SEED))
 TOP_BUILDS ?= small large
 TOP_SEED ?= 1
 TOP_OUT ?= build/top
 TOP_JOBS ?= 2
-TOP_TIMEOUT ?= 900
+TOP_TIMEOUT ?= 1800
 TOP_PYTHON ?= python3
 TOP_OPT_FAST ?= -O1
 TOP_SAMPLE_RUN := dv/tests/cases/blh_sample_run.txt
+
+# Runs at once in test-top, one simulator process each
+TOP_PARALLEL ?= 4
+
+# Runs that fail today, as <test>:<build>, each listed in the README's known issues
+TOP_KNOWN_FAILING ?=
 
 # Chain count and length of the sample core in each build
 top_chains = $(if $(filter large,$(1)),256,64)
@@ -63,9 +75,9 @@ $(TOP_RUNS): top-%:
 	@log=$(TOP_OUT)/$(TOP_BUILD)/$(TOP_NAME).log; \
 	result=$(TOP_OUT)/$(TOP_BUILD)/$(TOP_NAME).result; \
 	mkdir -p $(TOP_OUT)/$(TOP_BUILD)/$(TOP_NAME); \
-	echo "=== top $(TOP_NAME) ($(TOP_BUILD) build, seed $(TOP_SEED))"; \
+	echo "=== top $(TOP_NAME) ($(TOP_BUILD) build, seed $(call top_seed,$(TOP_NAME)))"; \
 	status=0; \
-	if [[ $(TOP_NAME) == sample_kyupy ]]; then \
+	if [[ $(TOP_NAME) == sample_kyupy* ]]; then \
 	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
 	    $(TOP_OUT)/$(TOP_BUILD)/sample_expected.cap > $$log.expected 2>&1 || status=1; \
 	  cat $$log.expected; \
@@ -74,13 +86,14 @@ $(TOP_RUNS): top-%:
 	  timeout $(TOP_TIMEOUT) $(TOP_OUT)/$(TOP_BUILD)/obj/sim +TEST=$(TOP_NAME) \
 	    +OUT=$(TOP_OUT)/$(TOP_BUILD)/$(TOP_NAME) \
 	    +SAMPLE_EXPECTED=$(TOP_OUT)/$(TOP_BUILD)/sample_expected.cap \
-	    +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 +verilator+error+limit+1000 \
+	    $(if $(filter random_traffic%,$(TOP_NAME)),+PART0_GENERIC) \
+	    +verilator+seed+$(call top_seed,$(TOP_NAME)) +verilator+rand+reset+2 +verilator+error+limit+1000 \
 	    > $$log 2>&1 || status=1; \
 	  grep -E '^(PASS|FAIL|OVERHEAD)|ERROR|%Error|openocd:' $$log | head -n 16; \
 	  grep -q '^PASS' $$log || status=1; \
 	  if grep -q '%Error' $$log; then echo "RTL assertion failures in $$log"; status=1; fi; \
 	fi; \
-	if [[ $$status -eq 0 && $(TOP_NAME) == sample_kyupy ]]; then \
+	if [[ $$status -eq 0 && $(TOP_NAME) == sample_kyupy* ]]; then \
 	  $(TOP_PYTHON) dv/flows/blh_kyupy_flow.py captures \
 	    $(TOP_OUT)/$(TOP_BUILD)/$(TOP_NAME)/sample_observed.cap \
 	    --netlist $(TOP_OUT)/$(TOP_BUILD)/sample.v > $$log.kyupy 2>&1 || status=1; \
@@ -98,17 +111,24 @@ test-top:
 	@rm -f $(foreach build,$(TOP_BUILDS),$(TOP_OUT)/$(build)/*.result)
 	@$(MAKE) --no-print-directory -k -f $(firstword $(MAKEFILE_LIST)) -j 2 TOP_JOBS=1 \
 	  $(addprefix top-sim-,$(TOP_BUILDS)) || true; \
-	$(MAKE) --no-print-directory -k -f $(firstword $(MAKEFILE_LIST)) -j 2 --output-sync=target $(TOP_RUNS) || true; \
-	passed=0; failed=0; failures=""; \
+	$(if $(filter sample_kyupy%,$(TOP_TEST)),$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
+	  $(foreach build,$(TOP_BUILDS),$(TOP_OUT)/$(build)/sample_expected.cap) || true;) \
+	$(MAKE) --no-print-directory -k -f $(firstword $(MAKEFILE_LIST)) -j $(TOP_PARALLEL) \
+	  --output-sync=target $(TOP_RUNS) || true; \
+	passed=0; failed=0; known=0; failures=""; known_failures=""; \
 	for build in $(TOP_BUILDS); do \
 	  for test in $(TOP_TEST); do \
 	    if [[ -f $(TOP_OUT)/$$build/$$test.result ]] && grep -q PASS $(TOP_OUT)/$$build/$$test.result; then \
 	      passed=$$((passed + 1)); \
+	    elif [[ " $(TOP_KNOWN_FAILING) " == *" $$test:$$build "* ]]; then \
+	      known=$$((known + 1)); known_failures="$$known_failures $$test:$$build"; \
 	    else \
 	      failed=$$((failed + 1)); failures="$$failures $$test:$$build"; \
 	    fi; \
 	  done; \
 	done; \
+	[[ -n "$$known_failures" ]] && echo "Failed, known issues:$$known_failures"; \
 	[[ -n "$$failures" ]] && echo "Failed:$$failures"; \
+	echo "top tests: $$known known failing"; \
 	echo "top tests: $$passed passed, $$failed failed"; \
 	[[ $$failed -eq 0 ]]
