@@ -7,7 +7,7 @@ module blh_tap_bridge
 (
     // TCK side
     input  logic                tck,
-    input  logic                trst_n,
+    input  logic                tck_rst_n,
     input  logic                regacc_update,
     input  logic [REGACC_W-1:0] regacc_shift,
     output logic [REGACC_W-1:0] regacc_status,
@@ -30,6 +30,7 @@ module blh_tap_bridge
   } core_state_e;
 
   // TCK side state
+  logic core_active_rst_n;
   logic core_active_tck;
   logic ack_tck;
   logic req_q;
@@ -39,6 +40,7 @@ module blh_tap_bridge
   logic refuse;
   logic complete;
   logic done_q;
+  logic refused_q;
   logic error_q;
   logic [DATA_W-1:0] rdata_q;
   logic req_write_q;
@@ -53,30 +55,34 @@ module blh_tap_bridge
   logic rsp_error_q;
   logic [DATA_W-1:0] rsp_rdata_q;
 
-  // Bring the core state and the acknowledge into TCK. The acknowledge
-  // synchronizer resets to 1, so after trst_n the TAP waits for the core to
-  // show its real acknowledge before it starts another access.
-  blh_sync #(
-      .STAGES(2),
-      .RESET_VALUE(1'b0)
-  ) u_core_active_sync (
-      .clk     (tck),
-      .rst_n   (trst_n),
-      .async_in(core_active_q),
-      .sync_out(core_active_tck)
+  // Clear the core state seen by TCK asynchronously and set it through a
+  // reset synchronizer. An update in the first tck cycles of a warm reset is
+  // then already refused. The view can fall next to a tck edge, and an update
+  // on that edge either starts, to be carried out after the reset, or is
+  // refused.
+  assign core_active_rst_n = tck_rst_n && core_active_q;
+
+  blh_reset_sync u_core_active_sync (
+      .clk        (tck),
+      .async_rst_n(core_active_rst_n),
+      .sync_rst_n (core_active_tck)
   );
 
+  // Bring the acknowledge into TCK. Its synchronizer resets to 1, so after a
+  // TCK reset the TAP waits for the core to show its real acknowledge before
+  // it starts another access.
   blh_sync #(
       .STAGES(2),
       .RESET_VALUE(1'b1)
   ) u_ack_sync (
       .clk     (tck),
-      .rst_n   (trst_n),
+      .rst_n   (tck_rst_n),
       .async_in(ack_q),
       .sync_out(ack_tck)
   );
 
-  // Start, refuse or ignore an update
+  // Start, refuse or ignore an update. A refused access keeps core in reset
+  // in its status after the core returns, so its error stays explained.
   assign busy = req_q || ack_tck;
   assign update_valid = regacc_update && !busy &&
       (regacc_shift[REGACC_OP_W-1:0] == REGACC_READ ||
@@ -85,12 +91,13 @@ module blh_tap_bridge
   assign refuse = update_valid && !core_active_tck;
   assign complete = req_q && ack_tck;
 
-  always_ff @(posedge tck or negedge trst_n) begin
-    if (!trst_n) begin
-      req_q   <= 1'b0;
-      done_q  <= 1'b0;
-      error_q <= 1'b0;
-      rdata_q <= '0;
+  always_ff @(posedge tck or negedge tck_rst_n) begin
+    if (!tck_rst_n) begin
+      req_q     <= 1'b0;
+      done_q    <= 1'b0;
+      error_q   <= 1'b0;
+      refused_q <= 1'b0;
+      rdata_q   <= '0;
     end else begin
       if (start) begin
         req_q <= 1'b1;
@@ -98,11 +105,13 @@ module blh_tap_bridge
         req_q <= 1'b0;
       end
       if (start) begin
-        done_q  <= 1'b0;
-        error_q <= 1'b0;
+        done_q    <= 1'b0;
+        error_q   <= 1'b0;
+        refused_q <= 1'b0;
       end else if (refuse) begin
-        done_q  <= 1'b1;
-        error_q <= 1'b1;
+        done_q    <= 1'b1;
+        error_q   <= 1'b1;
+        refused_q <= 1'b1;
       end else if (complete) begin
         done_q  <= 1'b1;
         error_q <= rsp_error_q;
@@ -113,7 +122,7 @@ module blh_tap_bridge
     end
   end
 
-  // Bundled request data has no reset, so trst_n never changes it while
+  // Bundled request data has no reset, so a TCK reset never changes it while
   // the core side may still be sampling it
   always_ff @(posedge tck) begin
     if (start) begin
@@ -127,7 +136,7 @@ module blh_tap_bridge
     regacc_status = '0;
     regacc_status[0] = done_q;
     regacc_status[1] = error_q;
-    regacc_status[2] = !core_active_tck;
+    regacc_status[2] = !core_active_tck || refused_q;
     regacc_status[3] = busy;
     regacc_status[REGACC_DATA_LSB+:DATA_W] = rdata_q;
   end

@@ -6,7 +6,7 @@ module blh_tap_ctrl
   import blh_access_pkg::*;
 (
     input  logic tck,
-    input  logic trst_n,
+    input  logic tck_rst_n,
     input  logic tms,
     input  logic tdi,
     output logic tdo,
@@ -75,8 +75,8 @@ module blh_tap_ctrl
     endcase
   end
 
-  always_ff @(posedge tck or negedge trst_n) begin
-    if (!trst_n) begin
+  always_ff @(posedge tck or negedge tck_rst_n) begin
+    if (!tck_rst_n) begin
       state_q <= TAP_RESET;
     end else begin
       state_q <= state_d;
@@ -84,8 +84,8 @@ module blh_tap_ctrl
   end
 
   // Instruction register
-  always_ff @(posedge tck or negedge trst_n) begin
-    if (!trst_n) begin
+  always_ff @(posedge tck or negedge tck_rst_n) begin
+    if (!tck_rst_n) begin
       ir_shift_q <= '0;
       ir_q <= IR_IDCODE;
     end else begin
@@ -121,8 +121,8 @@ module blh_tap_ctrl
     end
   end
 
-  always_ff @(posedge tck or negedge trst_n) begin
-    if (!trst_n) begin
+  always_ff @(posedge tck or negedge tck_rst_n) begin
+    if (!tck_rst_n) begin
       dr_shift_q <= '0;
     end else if (state_q == TAP_CAPTURE_DR || state_q == TAP_SHIFT_DR) begin
       dr_shift_q <= dr_shift_d;
@@ -136,8 +136,8 @@ module blh_tap_ctrl
   // TDO on the falling edge
   assign tdo_d = (state_q == TAP_SHIFT_IR) ? ir_shift_q[0] : dr_shift_q[0];
 
-  always_ff @(negedge tck or negedge trst_n) begin
-    if (!trst_n) begin
+  always_ff @(negedge tck or negedge tck_rst_n) begin
+    if (!tck_rst_n) begin
       tdo <= 1'b0;
       tdo_en <= 1'b0;
     end else begin

@@ -5,6 +5,7 @@ module blh_access_chk
   import blh_pkg::*;
 (
     input logic clk,
+    input logic por_n,
     input logic rst_n,
     input logic guard_freeze,
 
@@ -42,7 +43,14 @@ module blh_access_chk
 
     // TAP handshake
     input logic                   tck,
-    input logic                   trst_n,
+    input logic                   tck_rst_n,
+    input logic                   tdo_en,
+    input logic                   tap_logic_reset,
+    input logic                   bridge_update,
+    input logic                   bridge_core_active_tck,
+    input logic                   bridge_done,
+    input logic                   bridge_error,
+    input logic                   bridge_status_core_reset,
     input logic                   bridge_req,
     input logic                   bridge_ack_tck,
     input logic [ADDR_W+DATA_W:0] bridge_request_data,
@@ -54,16 +62,19 @@ module blh_access_chk
   localparam logic [3:0] WINDOW_SPACE = 4'h1;
   localparam int unsigned TABLE_RSP_LATENCY = 2;
 
+  logic power_on_active;
   logic reset_active;
   logic tck_reset_active;
+  logic tap_reset_view;
   logic apb_window_hit;
   logic tap_window_hit;
   logic req_taken_q;
 
   // Sample the resets through nets of their own, so lint does not take the
   // checker for a synchronous user of the block's asynchronous resets.
+  assign power_on_active = !por_n;
   assign reset_active = !rst_n;
-  assign tck_reset_active = !trst_n;
+  assign tck_reset_active = !tck_rst_n;
 
   assign apb_window_hit = apb_addr[15] ||
       (apb_addr[15:12] == WINDOW_SPACE && apb_addr[11:8] == 4'(snap_partition));
@@ -188,8 +199,46 @@ module blh_access_chk
       bridge_request_data
   ));
 
+  // Refuse an update at once while the core is in reset
+  bridge_refused_in_core_reset :
+  assert property (@(posedge tck) disable iff (tck_reset_active)
+      bridge_update && !bridge_core_active_tck |=>
+      !bridge_req && bridge_done && bridge_error && bridge_status_core_reset);
+
+  bridge_no_start_in_core_reset :
+  assert property (@(posedge tck) disable iff (tck_reset_active) $rose(
+      bridge_req
+  ) |-> $past(
+      bridge_core_active_tck
+  ));
+
+  // Start the reset checks below at a seen assertion and hold them through it.
+  // A reset that is low from time zero has no edge in simulation, so the
+  // flops it clears keep their random initial values until their clock runs.
+  assign tap_reset_view = tck_reset_active && tap_logic_reset && !tdo_en;
+
+  // Core reset reaches the TAP view without a synchronizer delay
+  bridge_core_reset_seen :
+  assert property (@(posedge clk) disable iff (power_on_active) $rose(
+      reset_active
+  ) |-> !bridge_core_active_tck);
+
+  bridge_core_reset_held :
+  assert property (@(posedge clk) disable iff (power_on_active) reset_active && $past(
+      reset_active && !bridge_core_active_tck
+  ) |-> !bridge_core_active_tck);
+
+  // Power-on reset holds the TAP in Test-Logic-Reset
+  tap_reset_by_por :
+  assert property (@(posedge clk) $rose(power_on_active) |-> tap_reset_view);
+
+  tap_reset_held_by_por :
+  assert property (@(posedge clk) power_on_active && $past(
+      power_on_active && tap_reset_view
+  ) |-> tap_reset_view);
+
   // Remember a request the core has taken, because the core completes it
-  // even when trst_n drops the request before the acknowledge
+  // even when a TCK reset drops the request before the acknowledge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_taken_q <= 1'b0;
@@ -244,6 +293,7 @@ endmodule
 
 bind blh_access blh_access_chk access_chk (
     .clk                      (clk),
+    .por_n                    (por_n),
     .rst_n                    (rst_n),
     .guard_freeze             (guard_freeze),
     .PSEL                     (PSEL),
@@ -275,7 +325,14 @@ bind blh_access blh_access_chk access_chk (
     .table_rsp_partition      (access_fabric_table_rsp.partition),
     .table_rsp_entry          (access_fabric_table_rsp.entry),
     .tck                      (tck),
-    .trst_n                   (trst_n),
+    .tck_rst_n                (tck_rst_n),
+    .tdo_en                   (tdo_en),
+    .tap_logic_reset          (u_tap.state_q == u_tap.TAP_RESET),
+    .bridge_update            (u_bridge.update_valid),
+    .bridge_core_active_tck   (u_bridge.core_active_tck),
+    .bridge_done              (u_bridge.done_q),
+    .bridge_error             (u_bridge.error_q),
+    .bridge_status_core_reset (u_bridge.regacc_status[2]),
     .bridge_req               (u_bridge.req_q),
     .bridge_ack_tck           (u_bridge.ack_tck),
     .bridge_request_data      ({u_bridge.req_write_q, u_bridge.req_addr_q, u_bridge.req_wdata_q}),

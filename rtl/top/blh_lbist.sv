@@ -117,6 +117,7 @@ module blh_lbist
   // Register access
   blh_access u_access (
       .clk                      (clk),
+      .por_n                    (por_n),
       .rst_n                    (reset_core_rst_n),
       .guard_freeze             (reset_guard_freeze),
       .PSEL                     (PSEL),

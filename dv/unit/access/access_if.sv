@@ -6,6 +6,7 @@ interface access_if;
 
   // Clock side
   logic clk;
+  logic por_n;
   logic rst_n;
   logic guard_freeze;
 

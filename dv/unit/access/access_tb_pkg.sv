@@ -704,6 +704,20 @@ package access_tb_pkg;
       vif.trst_n = 1;
     endtask
 
+    // Shift one access and stop in Update-DR, the next rising edge sends it
+    task automatic regacc_hold_update(bit [1:0] op, bit [15:0] addr, bit [31:0] data);
+      bit [49:0] shift_value;
+      bit unused_tdo;
+      shift_value = {data, addr, op};
+      clock(1, 0, unused_tdo);
+      clock(0, 0, unused_tdo);
+      clock(0, 0, unused_tdo);
+      for (int index = 0; index < 50; index++) begin
+        clock(index == 49, shift_value[index], unused_tdo);
+      end
+      clock(1, 0, unused_tdo);
+    endtask
+
     // Poll the status until the access is done
     task automatic regacc_wait(output bit [49:0] status);
       bit [63:0] shifted;
@@ -1163,6 +1177,7 @@ package access_tb_pkg;
       vif.tms = 1;
       vif.tdi = 0;
       vif.trst_n = 0;
+      vif.por_n = 0;
       vif.rst_n = 0;
       vif.guard_freeze = 1;
       vif.sched_access_snap_req = '0;
@@ -1171,6 +1186,7 @@ package access_tb_pkg;
       clear_running();
       repeat (5) @(negedge vif.clk);
       vif.trst_n = 1;
+      vif.por_n  = 1;
       vif.rst_n  = 1;
       repeat (4) @(negedge vif.clk);
       vif.guard_freeze = 0;
@@ -1964,6 +1980,82 @@ package access_tb_pkg;
       $display("[access] %0d of 12 writes cut by trst_n landed", cut_landed);
     endtask
 
+    // TAP update in the first tck cycle after the internal reset asserts
+    task automatic test_tap_warm_reset_edge();
+      bit [63:0] shifted;
+      bit [3:0] captured;
+      bit unused_tdo;
+      $display("[access] TAP update at the start of a warm reset");
+      tap.ir_scan(4'b1000, captured);
+      tap_write_checked(A_HOLD_LIMIT, 32'hFFFF_FFFF, "before the warm reset");
+      tap.regacc_hold_update(2'd2, A_HOLD_LIMIT, 32'h1234_5678);
+
+      // Assert the reset with tck low in Update-DR, then send the update
+      vif.guard_freeze = 1;
+      repeat (2) @(negedge vif.clk);
+      vif.rst_n = 0;
+      model.warm_reset();
+      tap.clock(0, 0, unused_tdo);
+      tap.dr_scan(64'h0, 50, shifted);
+      $display("[access] status of the first capture after the update: %b", shifted[3:0]);
+      check(shifted[3:0] == 4'b0111, $sformatf(
+            "TAP update in warm reset: status %b, expected done, error and core in reset",
+            shifted[3:0]
+            ));
+
+      // Release the reset; the refused write must not land afterwards
+      repeat (20) @(negedge vif.clk);
+      vif.rst_n = 1;
+      repeat (4) @(negedge vif.clk);
+      vif.guard_freeze = 0;
+      tap.idle(4);
+      tap.dr_scan(64'h0, 50, shifted);
+      check(shifted[3:0] == 4'b0111, $sformatf(
+            "TAP update refused in warm reset: status %b after the reset", shifted[3:0]));
+      apb_read_checked(A_HOLD_LIMIT, "TAP write refused in warm reset");
+      tap_write_checked(A_HOLD_LIMIT, 32'h0BAD_F00D, "first TAP write after the warm reset");
+      apb_read_checked(A_HOLD_LIMIT, "first TAP write after the warm reset");
+    endtask
+
+    // por_n alone puts the TAP in Test-Logic-Reset, tck stopped
+    task automatic test_tap_por();
+      bit [63:0] shifted;
+      bit [3:0] captured;
+      bit tdo;
+      int tdo_en_high;
+      $display("[access] por_n with the TAP parked in Shift-DR");
+      tap.ir_scan(4'b1111, captured);
+      tap.clock(1, 0, tdo);
+      tap.clock(0, 0, tdo);
+      tap.clock(0, 0, tdo);
+      repeat (4) @(negedge vif.clk);
+      check(vif.tdo_en, "tdo_en high in Shift-DR of BYPASS before por_n");
+
+      // Hold por_n low with trst_n high and tck stopped
+      vif.por_n = 0;
+      vif.rst_n = 0;
+      model.warm_reset();
+      tdo_en_high = 0;
+      @(negedge vif.clk);
+      for (int cycle = 1; cycle < 40; cycle++) begin
+        @(negedge vif.clk);
+        if (vif.tdo_en) tdo_en_high++;
+      end
+      check(tdo_en_high == 0, $sformatf("tdo_en high in %0d cycles of por_n", tdo_en_high));
+
+      // Leave Test-Logic-Reset on the first tck edge and read IDCODE
+      vif.por_n = 1;
+      vif.rst_n = 1;
+      repeat (4) @(negedge vif.clk);
+      tap.clock(0, 0, tdo);
+      tap.dr_scan(64'h0, 32, shifted);
+      $display("[access] first DR scan after por_n: %h", shifted[31:0]);
+      check(shifted[31:0] == IDCODE_VALUE, $sformatf(
+            "first DR scan after por_n %h, expected IDCODE %h", shifted[31:0], IDCODE_VALUE));
+      tap.ir_scan(4'b1000, captured);
+      tap_read_checked(A_LOCK, "TAP read after por_n");
+    endtask
+
     // A TAP write to the partition under snapshot waits as well
     task automatic test_snapshot_tap();
       bit [31:0] words[$];
@@ -2108,6 +2200,8 @@ package access_tb_pkg;
       test_mixed(16);
       test_warm_reset();
       test_tap_reset();
+      test_tap_warm_reset_edge();
+      test_tap_por();
       test_random_apb(500);
       test_lock();
       repeat (10) @(negedge vif.clk);

@@ -15,6 +15,7 @@ module tb_access;
 
   blh_access dut (
       .clk                      (vif.clk),
+      .por_n                    (vif.por_n),
       .rst_n                    (vif.rst_n),
       .guard_freeze             (vif.guard_freeze),
       .PSEL                     (vif.PSEL),
