@@ -464,7 +464,10 @@ only. The interval table still sets each interval's pattern count and
 unused. The MISR and the golden compare are off in ATE mode, and a run that
 completes reports PASS. When an ATE run ends, whether completed or aborted,
 input beats still queued for its groups are discarded, so the next run of
-those groups starts from an empty stream. A pattern takes at least ``(Mw + ate_init_cycles + L)
+those groups starts from an empty stream. Beats that those groups accept
+before the run's ``sm_done`` can be discarded too, so the tester sends the
+next run's stream only after that ``sm_done``. Output words that an aborted
+run had produced still leave on its output groups. A pattern takes at least ``(Mw + ate_init_cycles + L)
 * S`` cycles plus the capture window.
 
 Diagnosis
@@ -493,9 +496,12 @@ interval, expected and actual signature, with pattern 0. Pattern records (kind 1
 partition, interval, pattern and actual signature, with expected 0. In the
 normal pass, a slice whose interval record cannot be accepted stalls at its
 next pattern boundary for at most ``LOG_STALL_LIMIT`` cycles, then drops the
-record and counts it in ``FAILLOG_STATUS.dropped``. A rerun waits for the log
-without dropping, within its rerun limit. Records from different slices are
-taken round-robin. The order of records of one slice is kept. A record still
+record and counts it in ``FAILLOG_STATUS.dropped``. A record counts as
+accepted only once it has entered the log, so a slice that sent a record in
+the normal pass waits at its next pattern boundary until the log has taken
+it, even when the log has room. A rerun waits for the log without dropping,
+within its rerun limit. Records from different slices are taken
+round-robin. The order of records of one slice is kept. A record still
 waiting when its run is aborted, or when its rerun reaches the limit, is
 discarded without being counted.
 
@@ -608,6 +614,10 @@ Between the quiesce acknowledge and the scan-entry stop of the clocks, which
 waits for the next reference cycle, the domain clocks still run as in
 mission mode on mission state. The rule on new pulses applies from that stop
 on.
+
+``scan_in`` is not specified from the abort on. A 1:2 or 1:4 window that was
+open at the abort completes in its own domain alone, so the chains of the
+domains may differ by one shift.
 
 The 64-cycle bound counts ``clk`` cycles from the first cycle the abort input
 is high (or from the ``CMD_ABORT`` write's completion) to the cycle in which
@@ -857,11 +867,21 @@ Bits        Shifted in (update)                   Captured (status)
 
 A TAP write uses all four byte strobes. A TAP access that meets an APB
 access in one cycle waits one cycle, except when both are writes, which land
-together as described under `Register access`_. An access already taken by
-the core side when a warm reset begins is carried out after the reset. Error is set for the same cases that
-give ``PSLVERR`` on APB, and for any TAP write once the lock is set. While the
-internal warm reset is asserted, status reports core in reset, and an update
-completes at once with error set and no effect. ``trst_n`` in mid-access
-resets the TAP side only. The core side either completes the access it has
-already taken, or never sees it, and the TAP's next access starts only after
-the handshake has returned to idle.
+together as described under `Register access`_. Error is set for the same
+cases that give ``PSLVERR`` on APB, and for any TAP write once the lock is set.
+
+Status reports core in reset from one ``clk`` cycle after the guard freezes
+until the second ``tck`` edge after it unfreezes, and so throughout the
+internal warm reset. An update while it does completes at once with done and
+error set and busy clear, and has no effect. An access that the TAP started
+before it reported core in reset is carried out after the reset.
+
+``trst_n`` must be released with ``tms`` held high, as IEEE 1149.1
+recommends, so no TAP flop leaves its reset value on the release edge. The
+timing constraints rely on this. ``trst_n`` in mid-access resets the TAP side
+only. The core side either
+completes the access it has already taken, or never sees it, and the TAP's
+next access starts only after the handshake has returned to idle. ``por_n``
+puts the TAP in Test-Logic-Reset as ``trst_n`` does. The TAP leaves it two
+``clk`` cycles after ``por_n`` rises, whether or not ``tck`` runs, so the first
+``tck`` edge afterwards already steps the state machine.

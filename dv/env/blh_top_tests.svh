@@ -201,8 +201,10 @@ class blh_top_tests;
     program_globals();
     env.apb.write(blh_top_regs::IRQ_ENABLE, 32'h1F);
 
-    // Run with the X source unmasked
-    run = generic_run(GENERIC_PART, 2, 2, 2, 5, 0);
+    // Run with the X source unmasked. An X matches the model's assumed value
+    // by chance, so each interval unloads eight X bits, which leaves an
+    // interval that passes by chance at odds of one in 256.
+    run = generic_run(GENERIC_PART, 2, 8, 8, 5, 0);
     run.x_chains[chain] = 1'b1;
     program_and_run(run);
     if (run.model.result != MODEL_FAIL) blh_top_log::error("model passes an unmasked X source");
