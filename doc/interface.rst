@@ -874,7 +874,13 @@ Status reports core in reset from one ``clk`` cycle after the guard freezes
 until the second ``tck`` edge after it unfreezes, and so throughout the
 internal warm reset. An update while it does completes at once with done and
 error set and busy clear, and has no effect. An access that the TAP started
-before it reported core in reset is carried out after the reset.
+before it reported core in reset is carried out exactly once. If the core
+granted it before the guard froze, it takes effect then and its status is
+returned after the reset. Otherwise it is carried out after the reset,
+against the register state that the reset left (a table commit whose staged
+parts the reset cleared is refused with error). The core half of the
+handshake is reset by ``por_n`` only, so a warm reset neither loses nor
+repeats an access that the core has granted.
 
 ``trst_n`` must be released with ``tms`` held high, as IEEE 1149.1
 recommends, so no TAP flop leaves its reset value on the release edge. The

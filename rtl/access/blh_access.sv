@@ -147,6 +147,7 @@ module blh_access
       .regacc_shift   (regacc_shift),
       .regacc_status  (regacc_status),
       .clk            (clk),
+      .por_n          (por_n),
       .rst_n          (rst_n),
       .guard_freeze   (guard_freeze),
       .tap_req        (tap_req),

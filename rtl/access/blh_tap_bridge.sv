@@ -14,6 +14,7 @@ module blh_tap_bridge
 
     // Core side
     input  logic         clk,
+    input  logic         por_n,
     input  logic         rst_n,
     input  logic         guard_freeze,
     output blh_reg_req_t tap_req,
@@ -150,12 +151,17 @@ module blh_tap_bridge
     end
   end
 
+  // Reset the core half of the handshake with por_n only. A warm reset that
+  // cleared a granted acknowledge before TCK saw it would let the request,
+  // still high, issue the same access again after the reset. The register
+  // file holds the request off while the guard is frozen, so an access not
+  // yet granted is carried out once after the reset.
   blh_sync #(
       .STAGES(2),
       .RESET_VALUE(1'b0)
   ) u_req_sync (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (por_n),
       .async_in(req_q),
       .sync_out(req_clk)
   );
@@ -170,8 +176,8 @@ module blh_tap_bridge
     tap_req.strb = '1;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
       core_state_q <= CORE_IDLE;
       ack_q <= 1'b0;
       rsp_error_q <= 1'b0;

@@ -56,6 +56,7 @@ module blh_access_chk
     input logic [ADDR_W+DATA_W:0] bridge_request_data,
     input logic                   bridge_req_clk,
     input logic                   bridge_ack,
+    input logic                   bridge_read_wait,
     input logic [       DATA_W:0] bridge_response_data
 );
 
@@ -69,6 +70,7 @@ module blh_access_chk
   logic apb_window_hit;
   logic tap_window_hit;
   logic req_taken_q;
+  logic req_granted_q;
 
   // Sample the resets through nets of their own, so lint does not take the
   // checker for a synchronous user of the block's asynchronous resets.
@@ -239,8 +241,8 @@ module blh_access_chk
 
   // Remember a request the core has taken, because the core completes it
   // even when a TCK reset drops the request before the acknowledge
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
       req_taken_q <= 1'b0;
     end else if (bridge_ack) begin
       req_taken_q <= 1'b0;
@@ -276,6 +278,26 @@ module blh_access_chk
   ) |-> $stable(
       bridge_response_data
   ));
+
+  // Grant a TAP request at most once, until TCK has dropped it and the core
+  // has dropped its acknowledge
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      req_granted_q <= 1'b0;
+    end else if (tap_grant) begin
+      req_granted_q <= 1'b1;
+    end else if (!bridge_req && !bridge_ack) begin
+      req_granted_q <= 1'b0;
+    end
+  end
+
+  bridge_access_once :
+  assert property (@(posedge clk) disable iff (power_on_active) tap_grant |-> !req_granted_q);
+
+  // A granted TAP read returns before the internal reset can clear the read
+  // pipeline, because the reset asserts two cycles after the guard freezes
+  bridge_read_done_before_reset :
+  assert property (@(posedge clk) disable iff (power_on_active) reset_active |-> !bridge_read_wait);
 
   // Cases worth seeing
   apb_held_by_snapshot :
@@ -338,5 +360,6 @@ bind blh_access blh_access_chk access_chk (
     .bridge_request_data      ({u_bridge.req_write_q, u_bridge.req_addr_q, u_bridge.req_wdata_q}),
     .bridge_req_clk           (u_bridge.req_clk),
     .bridge_ack               (u_bridge.ack_q),
+    .bridge_read_wait         (u_bridge.core_state_q == u_bridge.CORE_READ),
     .bridge_response_data     ({u_bridge.rsp_error_q, u_bridge.rsp_rdata_q})
 );

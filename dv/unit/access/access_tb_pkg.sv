@@ -2056,6 +2056,133 @@ package access_tb_pkg;
       tap_read_checked(A_LOCK, "TAP read after por_n");
     endtask
 
+    // Stage a TAP table word and reset the core across its commit. A commit
+    // that lands must report no error, and one that reports an error must
+    // leave the old word, since the warm reset drops the staged parts.
+    task automatic sweep_table_commit(int offset, inout int carried, inout int refused);
+      bit [ENTRY_BITS-1:0] old_entry;
+      bit [ENTRY_BITS-1:0] new_entry;
+      bit [ENTRY_BITS-1:0] expected_entry;
+      bit [49:0] status;
+      bit [31:0] data;
+      bit error;
+      int partition;
+      int entry;
+      int guard;
+      partition = NUM_PARTITIONS - 1;
+      entry = offset % 16;
+      old_entry = random_entry();
+      new_entry = ~old_entry;
+      apb_commit_entry(partition, entry, old_entry, "sweep commit setup");
+      for (int part = 0; part < 4; part++) begin
+        tap_write_checked(a_table(partition, entry, part), new_entry[32*part+:32],
+                          "sweep commit staging");
+      end
+
+      // Freeze the guard a set number of cycles after the core sees the commit
+      fork
+        begin
+          tap.regacc_update(2'd2, a_table(partition, entry, 4), new_entry[128+:32], status);
+          tap.regacc_wait(status);
+        end
+        begin
+          guard = 0;
+          while (!vif.probe_req_clk && guard < 5000) begin
+            @(negedge vif.clk);
+            guard++;
+          end
+          repeat (offset) @(negedge vif.clk);
+          warm_reset(6);
+        end
+      join
+      repeat (8) @(negedge vif.clk);
+
+      // Compare the whole word with the outcome that the status reports
+      check(status[0] && !status[3], $sformatf(
+            "commit sweep offset %0d: access not finished, status %b", offset, status[3:0]));
+      expected_entry = status[1] ? old_entry : new_entry;
+      if (status[1]) refused++;
+      else carried++;
+      model.shadow[partition*16+entry] = expected_entry;
+      for (int part = 0; part < 5; part++) begin
+        apb.read(a_table(partition, entry, part), data, error);
+        check(!error && data == expected_entry[32*part+:32], $sformatf(
+              "commit sweep offset %0d: part %0d reads %h, expected %h for status %b",
+              offset,
+              part,
+              data,
+              expected_entry[32*part+:32],
+              status[3:0]
+              ));
+      end
+    endtask
+
+    // Warm reset swept across one TAP command write, cycle by cycle
+    task automatic test_tap_warm_reset_sweep(int offsets);
+      bit [49:0] status;
+      bit [3:0] captured;
+      bit [31:0] command;
+      int guard;
+      int carried;
+      int refused;
+      $display("[access] warm reset swept across a TAP CMD_START write");
+      tap.ir_scan(4'b1000, captured);
+      carried = 0;
+      refused = 0;
+      for (int offset = 0; offset < offsets; offset++) begin
+        clear_seen();
+        command = 32'(1) << (offset % NUM_PARTITIONS);
+
+        // Freeze the guard a set number of cycles after the core sees the request
+        fork
+          begin
+            tap.regacc_update(2'd2, A_CMD_START, command, status);
+            tap.regacc_wait(status);
+          end
+          begin
+            guard = 0;
+            while (!vif.probe_req_clk && guard < 5000) begin
+              @(negedge vif.clk);
+              guard++;
+            end
+            repeat (offset) @(negedge vif.clk);
+            warm_reset(6);
+          end
+        join
+        repeat (8) @(negedge vif.clk);
+
+        // Carried out once with a clean status, or refused with no effect
+        check(status[0] && !status[3], $sformatf(
+              "sweep offset %0d: access not finished, status %b", offset, status[3:0]));
+        if (!status[1]) begin
+          void'(model.write(MASTER_TAP, A_CMD_START, command, 4'hF));
+          carried++;
+        end else begin
+          refused++;
+        end
+        check(seen_start == model.expected_start, $sformatf(
+              "sweep offset %0d: %0d CMD_START pulses for status %b, expected %0d",
+              offset,
+              seen_start.size(),
+              status[3:0],
+              model.expected_start.size()
+              ));
+        clear_seen();
+      end
+      $display("[access] %0d swept writes carried out, %0d refused", carried, refused);
+
+      // Sweep again across the committing part of a TAP table write
+      $display("[access] warm reset swept across a TAP table commit");
+      carried = 0;
+      refused = 0;
+      for (int offset = 0; offset < offsets / 2; offset++) begin
+        sweep_table_commit(offset, carried, refused);
+      end
+      $display("[access] %0d swept commits carried out, %0d refused", carried, refused);
+      tap_write_checked(A_HOLD_LIMIT, 32'h0000_1234, "TAP write after the sweep");
+      apb_read_checked(A_HOLD_LIMIT, "TAP write after the sweep");
+    endtask
+
     // A TAP write to the partition under snapshot waits as well
     task automatic test_snapshot_tap();
       bit [31:0] words[$];
@@ -2202,6 +2329,7 @@ package access_tb_pkg;
       test_tap_reset();
       test_tap_warm_reset_edge();
       test_tap_por();
+      test_tap_warm_reset_sweep(48);
       test_random_apb(500);
       test_lock();
       repeat (10) @(negedge vif.clk);
