@@ -41,9 +41,13 @@ module blh_tb_top #(
       .domain_clk ()
   );
 
-  // Run tck at 50 MHz while the TAP agent asks for it
+  // Run tck at 50 MHz while the TAP agent asks for it. One pulse comes first,
+  // inside the power-on reset, because a reset that is low from time zero
+  // gives the simulator no edge and the TCK flops would keep random values.
   initial begin
     tap_if.tck_gen = 1'b0;
+    #200ps tap_if.tck_gen = 1'b1;
+    #200ps tap_if.tck_gen = 1'b0;
     forever begin
       #(TCK_HALF_PERIOD_PS);
       tap_if.tck_gen = tap_if.tck_run ? ~tap_if.tck_gen : 1'b0;
