@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was shown with a concrete
 failing case. The table gives the fix now in the design and the test or run
-that covers it. A second review of the plan added the cases R-01 to R-04.
+that covers it. A second review of the plan added the cases R-01 to R-04,
+and the review of the pipelined scan enable added DR-13 and DR-14.
 
 .. list-table::
    :header-rows: 1
