@@ -89,7 +89,9 @@ make lint test elab mutants
 
 `.ci/run` installs galois and kyupy into a virtual environment under `build/`,
 installs OpenOCD, Icarus Verilog and other Debian packages that are missing,
-and runs that command. `make test` runs up to four targets at once. Every target ends with a line `N passed, N failed`.
+and runs that command. `make test` runs up to four targets at once. On
+eight cores `.ci/run` took about 22 minutes: `lint` 20 s, `test` 708 s,
+`elab` 108 s and `mutants` 460 s. Every target ends with a line `N passed, N failed`.
 
 | Target | What it runs |
 |---|---|
