@@ -2056,33 +2056,14 @@ package access_tb_pkg;
       tap_read_checked(A_LOCK, "TAP read after por_n");
     endtask
 
-    // Stage a TAP table word and reset the core across its commit. A commit
-    // that lands must report no error, and one that reports an error must
-    // leave the old word, since the warm reset drops the staged parts.
-    task automatic sweep_table_commit(int offset, inout int carried, inout int refused);
-      bit [ENTRY_BITS-1:0] old_entry;
-      bit [ENTRY_BITS-1:0] new_entry;
-      bit [ENTRY_BITS-1:0] expected_entry;
-      bit [49:0] status;
-      bit [31:0] data;
-      bit error;
-      int partition;
-      int entry;
+    // Send a TAP write and start a warm reset a set number of cycles after
+    // the core sees its request
+    task automatic tap_write_across_warm_reset(bit [15:0] addr, bit [31:0] data, int offset,
+                                               output bit [49:0] status);
       int guard;
-      partition = NUM_PARTITIONS - 1;
-      entry = offset % 16;
-      old_entry = random_entry();
-      new_entry = ~old_entry;
-      apb_commit_entry(partition, entry, old_entry, "sweep commit setup");
-      for (int part = 0; part < 4; part++) begin
-        tap_write_checked(a_table(partition, entry, part), new_entry[32*part+:32],
-                          "sweep commit staging");
-      end
-
-      // Freeze the guard a set number of cycles after the core sees the commit
       fork
         begin
-          tap.regacc_update(2'd2, a_table(partition, entry, 4), new_entry[128+:32], status);
+          tap.regacc_update(2'd2, addr, data, status);
           tap.regacc_wait(status);
         end
         begin
@@ -2096,6 +2077,32 @@ package access_tb_pkg;
         end
       join
       repeat (8) @(negedge vif.clk);
+    endtask
+
+    // Stage a TAP table word and reset the core across its commit. A commit
+    // that lands must report no error, and one that reports an error must
+    // leave the old word, since the warm reset drops the staged parts.
+    task automatic sweep_table_commit(int offset, inout int carried, inout int refused);
+      bit [ENTRY_BITS-1:0] old_entry;
+      bit [ENTRY_BITS-1:0] new_entry;
+      bit [ENTRY_BITS-1:0] expected_entry;
+      bit [49:0] status;
+      bit [31:0] data;
+      bit error;
+      int partition;
+      int entry;
+      partition = NUM_PARTITIONS - 1;
+      entry = offset % 16;
+      old_entry = random_entry();
+      new_entry = ~old_entry;
+      apb_commit_entry(partition, entry, old_entry, "sweep commit setup");
+      for (int part = 0; part < 4; part++) begin
+        tap_write_checked(a_table(partition, entry, part), new_entry[32*part+:32],
+                          "sweep commit staging");
+      end
+
+      // Freeze the guard a set number of cycles after the core sees the commit
+      tap_write_across_warm_reset(a_table(partition, entry, 4), new_entry[128+:32], offset, status);
 
       // Compare the whole word with the outcome that the status reports
       check(status[0] && !status[3], $sformatf(
@@ -2122,7 +2129,6 @@ package access_tb_pkg;
       bit [49:0] status;
       bit [3:0] captured;
       bit [31:0] command;
-      int guard;
       int carried;
       int refused;
       $display("[access] warm reset swept across a TAP CMD_START write");
@@ -2134,22 +2140,7 @@ package access_tb_pkg;
         command = 32'(1) << (offset % NUM_PARTITIONS);
 
         // Freeze the guard a set number of cycles after the core sees the request
-        fork
-          begin
-            tap.regacc_update(2'd2, A_CMD_START, command, status);
-            tap.regacc_wait(status);
-          end
-          begin
-            guard = 0;
-            while (!vif.probe_req_clk && guard < 5000) begin
-              @(negedge vif.clk);
-              guard++;
-            end
-            repeat (offset) @(negedge vif.clk);
-            warm_reset(6);
-          end
-        join
-        repeat (8) @(negedge vif.clk);
+        tap_write_across_warm_reset(A_CMD_START, command, offset, status);
 
         // Carried out once with a clean status, or refused with no effect
         check(status[0] && !status[3], $sformatf(
