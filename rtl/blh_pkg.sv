@@ -16,6 +16,9 @@ package blh_pkg;
   localparam int unsigned LEN_W = $clog2(MAX_CHAIN_LEN);
   localparam int unsigned DOMAIN_W = (NUM_DOMAINS > 1) ? $clog2(NUM_DOMAINS) : 1;
 
+  // Central unit to slice and back: fabric stages both ways and the slice's two boundary flops
+  localparam int unsigned FABRIC_ROUND_TRIP = 2 * FABRIC_STAGES + 2;
+
   // Fixed sizes
   localparam int unsigned NUM_TP = 8;
   localparam int unsigned MAX_INTERVALS = 16;
