@@ -18,7 +18,11 @@ rtl/access/blh_crc32c.sv
 rtl/access/blh_snapshot.sv
 rtl/access/blh_access.sv
 rtl/diag/blh_diag.sv
+rtl/sched/blh_sched_pkg.sv
 rtl/sched/blh_sched_select.sv
+rtl/sched/blh_sched_request.sv
+rtl/sched/blh_sched_budget.sv
+rtl/sched/blh_sched_admit.sv
 rtl/sched/blh_scheduler.sv
 rtl/fabric/blh_fabric_record.sv
 rtl/fabric/blh_fabric_prefetch.sv

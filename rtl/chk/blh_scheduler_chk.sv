@@ -17,6 +17,7 @@ module blh_scheduler_chk
     input logic          [NUM_PARTITIONS-1:0]             admit_go,
     input logic          [NUM_PARTITIONS-1:0]             resume_go,
     input logic          [NUM_PARTITIONS-1:0]             start_q,
+    input logic          [NUM_PARTITIONS-1:0]             hold_stop_release,
     input blh_snap_req_t                                  snap_req,
     input logic                                           snap_ready,
     input logic                                           diag_end_valid,
@@ -29,6 +30,9 @@ module blh_scheduler_chk
   int unsigned counted_recount;
   int unsigned unheld_recount;
   logic decrease_pending;
+  logic [NUM_PARTITIONS-1:0] held_seen_q;
+  int unsigned hold_age_q[NUM_PARTITIONS];
+  int unsigned hold_age[NUM_PARTITIONS];
 
   // Sample the reset through a net of its own, so lint does not take the
   // checker for a synchronous user of the block's asynchronous reset.
@@ -46,6 +50,31 @@ module blh_scheduler_chk
           unheld_recount += int'(cost_q[p]);
         end
       end
+    end
+  end
+
+  // Count cycles since each hold change
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_seen_q <= '0;
+      for (int unsigned p = 0; p < P; p++) begin
+        hold_age_q[p] <= 0;
+      end
+    end else begin
+      held_seen_q <= held_q;
+      for (int unsigned p = 0; p < P; p++) begin
+        if (held_q[p] != held_seen_q[p]) begin
+          hold_age_q[p] <= 1;
+        end else if (hold_age_q[p] < FABRIC_ROUND_TRIP) begin
+          hold_age_q[p] <= hold_age_q[p] + 1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < P; p++) begin
+      hold_age[p] = (held_q[p] != held_seen_q[p]) ? 0 : hold_age_q[p];
     end
   end
 
@@ -85,6 +114,12 @@ module blh_scheduler_chk
   hold_only_admitted :
   assert property (((held_q & ~$past(held_q)) & ~admitted_q) == '0);
 
+  // A held run's cost leaves the sums only on a stopped report sent after the hold
+  for (genvar p = 0; p < P; p++) begin : g_hold_release
+    stopped_fresh_at_release :
+    assert property (hold_stop_release[p] |-> held_q[p] && (hold_age[p] >= FABRIC_ROUND_TRIP));
+  end
+
   // Snapshot request held until accepted
   snap_request_held :
   assert property (snap_req.valid && !snap_ready |=> snap_req.valid && $stable(snap_req.partition));
@@ -102,21 +137,22 @@ module blh_scheduler_chk
 endmodule
 
 bind blh_scheduler blh_scheduler_chk scheduler_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .budget         (access_sched_cfg.budget),
-    .counted_sum_q  (counted_sum_q),
-    .unheld_sum_q   (unheld_sum_q),
-    .enforced_q     (enforced_q),
-    .counted_q      (counted_q),
-    .held_q         (held_q),
-    .admitted_q     (admitted_q),
-    .cost_q         (cost_q),
-    .admit_go       (admit_go),
-    .resume_go      (resume_go),
-    .start_q        (start_q),
-    .snap_req       (sched_access_snap_req),
-    .snap_ready     (access_sched_snap_ready),
-    .diag_end_valid (sched_diag_end.valid),
-    .diag_end_result(sched_diag_end.result)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .budget           (access_sched_cfg.budget),
+    .counted_sum_q    (counted_sum_q),
+    .unheld_sum_q     (unheld_sum_q),
+    .enforced_q       (enforced_q),
+    .counted_q        (counted_q),
+    .held_q           (held_q),
+    .admitted_q       (admitted_q),
+    .cost_q           (cost_q),
+    .admit_go         (admit_go),
+    .resume_go        (resume_go),
+    .start_q          (start_q),
+    .hold_stop_release(hold_stop_release),
+    .snap_req         (sched_access_snap_req),
+    .snap_ready       (access_sched_snap_ready),
+    .diag_end_valid   (sched_diag_end.valid),
+    .diag_end_result  (sched_diag_end.result)
 );

@@ -7,7 +7,11 @@ SCHED_BUILDS := small large
 
 SCHED_RTL = rtl/blh_pkg.sv \
 	rtl/common/blh_rr_arb.sv \
+	rtl/sched/blh_sched_pkg.sv \
 	rtl/sched/blh_sched_select.sv \
+	rtl/sched/blh_sched_request.sv \
+	rtl/sched/blh_sched_budget.sv \
+	rtl/sched/blh_sched_admit.sv \
 	rtl/sched/blh_scheduler.sv \
 	rtl/chk/blh_scheduler_chk.sv
 
