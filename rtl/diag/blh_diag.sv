@@ -35,7 +35,8 @@ module blh_diag
 
   // A grant whose slice never raises rerun_active (it ended or was aborted
   // before the grant arrived) is given up after a full round trip.
-  localparam int unsigned GRANT_WINDOW = 2 * FABRIC_STAGES + 8;
+  // The six extra cycles cover the grant register and the slice's step from the grant into its rerun.
+  localparam int unsigned GRANT_WINDOW = FABRIC_ROUND_TRIP + 6;
   localparam int unsigned WINDOW_W = $clog2(GRANT_WINDOW + 1);
 
   localparam blh_part_result_t RESULT_RESET = '{

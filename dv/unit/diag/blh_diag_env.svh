@@ -1,7 +1,7 @@
 // Diag testbench environment
 
 class diag_env;
-  localparam int unsigned GRANT_WINDOW = 2 * FABRIC_STAGES + 10;
+  localparam int unsigned GRANT_WINDOW = FABRIC_ROUND_TRIP + 8;
   localparam int unsigned END_FLIGHT = FABRIC_STAGES + 3;
 
   virtual blh_diag_if vif;
