@@ -48,9 +48,12 @@ package blh_pkg;
   // MISR polynomial x^64 + x^4 + x^3 + x + 1, internal-XOR form
   localparam logic [MISR_W-1:0] MISR_POLY = 64'h0000_0000_0000_001B;
 
-  // Register access key and identification
+  // Register access key, and the ID register as block code "BL" and release 1.0
   localparam logic [31:0] LOCK_KEY = 32'h4C4F_434B;
-  localparam logic [31:0] BLOCK_ID = 32'h424C_0100;
+  localparam logic [15:0] ID_BLOCK_CODE = 16'h424C;
+  localparam logic [7:0] ID_MAJOR = 8'd1;
+  localparam logic [7:0] ID_MINOR = 8'd0;
+  localparam logic [31:0] BLOCK_ID = {ID_BLOCK_CODE, ID_MAJOR, ID_MINOR};
   localparam logic [31:0] TAP_IDCODE = 32'h1B1E_0001;
 
   // Run modes

@@ -73,6 +73,17 @@
 #define BLH_FIELD_GET(value, name) (((uint32_t)(value) & name##_MASK) >> name##_SHIFT)
 #define BLH_FIELD_PREP(value, name) (((uint32_t)(value) << name##_SHIFT) & name##_MASK)
 
+/* ID */
+#define BLH_ID_BLOCK_CODE_SHIFT 16u
+#define BLH_ID_BLOCK_CODE_MASK 0xFFFF0000u
+#define BLH_ID_MAJOR_SHIFT 8u
+#define BLH_ID_MAJOR_MASK 0x0000FF00u
+#define BLH_ID_MINOR_SHIFT 0u
+#define BLH_ID_MINOR_MASK 0x000000FFu
+#define BLH_ID_BLOCK_CODE 0x424Cu
+#define BLH_ID_MAJOR 1u
+#define BLH_ID_MINOR 0u
+
 /* BUILD */
 #define BLH_BUILD_PARTITIONS_SHIFT 0u
 #define BLH_BUILD_PARTITIONS_MASK 0x000000FFu
