@@ -18,6 +18,7 @@ module blh_scheduler_chk
     input logic          [NUM_PARTITIONS-1:0]             resume_go,
     input logic          [NUM_PARTITIONS-1:0]             start_q,
     input logic          [NUM_PARTITIONS-1:0]             hold_stop_release,
+    input logic                                           status_fresh,
     input blh_snap_req_t                                  snap_req,
     input logic                                           snap_ready,
     input logic                                           diag_end_valid,
@@ -30,6 +31,7 @@ module blh_scheduler_chk
   int unsigned counted_recount;
   int unsigned unheld_recount;
   logic decrease_pending;
+  int unsigned since_reset;
   logic [NUM_PARTITIONS-1:0] held_seen_q;
   int unsigned hold_age_q[NUM_PARTITIONS];
   int unsigned hold_age[NUM_PARTITIONS];
@@ -53,14 +55,18 @@ module blh_scheduler_chk
     end
   end
 
-  // Count cycles since each hold change
+  // Count cycles since reset release and since each hold change
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      since_reset <= 0;
       held_seen_q <= '0;
       for (int unsigned p = 0; p < P; p++) begin
         hold_age_q[p] <= 0;
       end
     end else begin
+      if (since_reset < FABRIC_ROUND_TRIP) begin
+        since_reset <= since_reset + 1;
+      end
       held_seen_q <= held_q;
       for (int unsigned p = 0; p < P; p++) begin
         if (held_q[p] != held_seen_q[p]) begin
@@ -114,6 +120,10 @@ module blh_scheduler_chk
   hold_only_admitted :
   assert property (((held_q & ~$past(held_q)) & ~admitted_q) == '0);
 
+  // No admission before slice status has made a round trip after reset
+  no_admission_on_stale_status :
+  assert property (admit_go != '0 |-> status_fresh && (since_reset >= FABRIC_ROUND_TRIP));
+
   // A held run's cost leaves the sums only on a stopped report sent after the hold
   for (genvar p = 0; p < P; p++) begin : g_hold_release
     stopped_fresh_at_release :
@@ -151,6 +161,7 @@ bind blh_scheduler blh_scheduler_chk scheduler_chk (
     .resume_go        (resume_go),
     .start_q          (start_q),
     .hold_stop_release(hold_stop_release),
+    .status_fresh     (status_fresh),
     .snap_req         (sched_access_snap_req),
     .snap_ready       (access_sched_snap_ready),
     .diag_end_valid   (sched_diag_end.valid),

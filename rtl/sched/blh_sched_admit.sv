@@ -30,6 +30,7 @@ module blh_sched_admit
     input  logic              [NUM_PARTITIONS-1:0]              over_budget_q,
     input  logic              [NUM_PARTITIONS-1:0]              hold_expired_q,
     input  logic                                                budget_settling,
+    output logic                                                status_fresh,
     output logic                                                commit,
     output logic              [NUM_PARTITIONS-1:0]              admit_go,
     output logic              [NUM_PARTITIONS-1:0]              resume_go,
@@ -54,6 +55,8 @@ module blh_sched_admit
     SNAP_FINISH
   } snap_state_e;
 
+  logic [STATUS_WAIT_W-1:0] status_wait_q;
+
   snap_state_e snap_state_q;
   logic [PART_W-1:0] snap_part_q;
   logic snap_abort_q;
@@ -72,6 +75,19 @@ module blh_sched_admit
   logic pick_still_valid;
   logic pick_fits;
   logic commit_blocked;
+
+  // Wait after reset until the slice status has come back through the
+  // fabric. A fabric stage cleared by the warm reset can show a guarded or
+  // recovering slice as free until then.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_wait_q <= STATUS_WAIT_W'(STATUS_WAIT_CYCLES);
+    end else if (status_wait_q != '0) begin
+      status_wait_q <= status_wait_q - 1'b1;
+    end
+  end
+
+  assign status_fresh = (status_wait_q == '0);
 
   // Snapshot of one admitted partition at a time
   always_comb begin
@@ -157,7 +173,7 @@ module blh_sched_admit
           !cfg_update_mask[p] && !fabric_sched_status[p].faulted &&
           !fabric_sched_status[p].recovering && !fabric_sched_status[p].guarded &&
           !fabric_sched_status[p].busy && !diag_sched_report_pending[p] && !end_busy[p] &&
-          !counted_q[p] && !release_q[p];
+          !counted_q[p] && !release_q[p] && status_fresh;
       resume_eligible[p] = held_q[p] && admitted_q[p] && !aborting_q[p] && !release_q[p] &&
           !(snap_budget_end && snap_onehot[p]);
       candidate[p] = admit_eligible[p] || resume_eligible[p];

@@ -20,4 +20,9 @@ package blh_sched_pkg;
   localparam int unsigned SETTLE_CYCLES = FABRIC_ROUND_TRIP + 2;
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
 
+  // Slice status is trusted only once it has come back after the warm reset.
+  // The two extra cycles cover a slice whose reset synchronizer releases after ours.
+  localparam int unsigned STATUS_WAIT_CYCLES = FABRIC_ROUND_TRIP + 2;
+  localparam int unsigned STATUS_WAIT_W = $clog2(STATUS_WAIT_CYCLES + 1);
+
 endpackage

@@ -53,6 +53,7 @@ module blh_scheduler
   logic [P-1:0] run_end;
 
   // Admission and snapshot
+  logic status_fresh;
   logic commit;
   logic [P-1:0] admit_go;
   logic [P-1:0] resume_go;
@@ -141,6 +142,7 @@ module blh_scheduler
       .over_budget_q            (over_budget_q),
       .hold_expired_q           (hold_expired_q),
       .budget_settling          (budget_settling),
+      .status_fresh             (status_fresh),
       .commit                   (commit),
       .admit_go                 (admit_go),
       .resume_go                (resume_go),

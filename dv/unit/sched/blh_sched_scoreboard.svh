@@ -433,6 +433,10 @@ class sched_scoreboard;
           status_prev[p].busy) begin
         fail($sformatf("partition %0d admitted while faulted, recovering or busy", p));
       end
+      if (slices[p].state != sched_slice_stub::SLICE_IDLE) begin
+        fail($sformatf("partition %0d admitted while its slice is still busy (%s)", p,
+                       slices[p].state.name()));
+      end
       if (BUDGET_W'(cfg_prev.cost[p]) > cfg_prev.budget) begin
         fail($sformatf("partition %0d admitted with cost above the budget", p));
       end
@@ -563,7 +567,9 @@ class sched_scoreboard;
           fail($sformatf("partition %0d refused within the budget", p));
         end
         consume_request(p, cycle - 3 - end_streak, cycle - 3);
-        if ((cancel_deadline[p] != 0) && (last_abort[p] + 3 >= cycle) && !requested[p]) begin
+        // A refusal decided before the abort may wait behind other ends
+        if ((cancel_deadline[p] != 0) && (last_abort[p] + 3 + end_streak >= cycle) &&
+            !requested[p]) begin
           cancel_deadline[p] = 0;
         end
       end else begin

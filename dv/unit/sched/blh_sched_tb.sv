@@ -125,6 +125,9 @@ module blh_sched_tb;
     test.default_config();
     test.aborts();
     test.abort_with_request();
+    test.dr16_reset();
+    test.default_config();
+    test.dr16_budget();
 
     failures = test.errors + test.scoreboard.errors + test.access.errors + test.diag.errors;
     for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin

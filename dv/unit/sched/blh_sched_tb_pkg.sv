@@ -10,6 +10,12 @@ package blh_sched_tb_pkg;
   // Cycles the scheduler may take to act on an input
   localparam int unsigned DECISION_LATENCY = 6;
 
+  // After reset a slice shows a free status until its own reset has released
+  // and the status has crossed the fabric. The testbench fabric adds
+  // FABRIC_STAGES + 2 cycles, so the first true status arrives a round trip
+  // plus two cycles after the central reset releases.
+  localparam int unsigned STATUS_LAG = FABRIC_STAGES + 2;
+
   // Draw from an inclusive range
   function automatic int unsigned draw(input int unsigned low, input int unsigned high);
     if (high <= low) begin
@@ -71,6 +77,7 @@ package blh_sched_tb_pkg;
     int unsigned errors;
     longint unsigned stop_cycle;
     longint unsigned cycle;
+    int unsigned quiet;
 
     function new(virtual blh_sched_if vif, sched_knobs knobs, int unsigned part);
       this.vif   = vif;
@@ -88,6 +95,7 @@ package blh_sched_tb_pkg;
       stopped = 0;
       recovering = 0;
       result = RESULT_PASS;
+      quiet = STATUS_LAG;
     endfunction
 
     // Start in recovery, as after a warm reset in mid-run
@@ -206,6 +214,12 @@ package blh_sched_tb_pkg;
       status.recovering = recovering;
       status.guarded = recovering;
       status.out_of_service = status.busy || status.faulted;
+
+      // Show a free slice until the status has come back after reset
+      if (quiet != 0) begin
+        quiet--;
+        status = '0;
+      end
       vif.slice_status[part] <= status;
     endfunction
 

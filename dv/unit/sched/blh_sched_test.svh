@@ -65,6 +65,16 @@ class sched_test;
 
   // Reset the scheduler and every stub
   task reset(bit recover_some);
+    logic [P-1:0] recover_mask;
+    for (int unsigned p = 0; p < P; p++) begin
+      recover_mask[p] = recover_some && chance(25);
+    end
+    reset_with(recover_mask, '0);
+  endtask
+
+  // Reset with the given slices in recovery and safety-manager requests
+  // raised in the first cycle after release
+  task reset_with(logic [P-1:0] recover_mask, logic [P-1:0] request_mask);
     agents_on = 0;
     vif.rst_n <= 1'b0;
     vif.sm_test_req <= '0;
@@ -79,7 +89,7 @@ class sched_test;
     cycles(4);
     for (int unsigned p = 0; p < P; p++) begin
       slices[p].clear();
-      if (recover_some && chance(25)) begin
+      if (recover_mask[p]) begin
         slices[p].begin_recovery();
       end
     end
@@ -88,6 +98,7 @@ class sched_test;
     scoreboard.clear();
     scoreboard.new_model();
     vif.rst_n <= 1'b1;
+    vif.sm_test_req <= request_mask;
     agents_on = 1;
     cycles(2);
   endtask
@@ -526,6 +537,112 @@ class sched_test;
       expect_true(scoreboard.admissions[p] == admissions, "abort wins over sm request");
     end
     drain("abort with request");
+  endtask
+
+  // Requests to recovering slices from the first cycle after a warm reset.
+  // Four partitions request, so that the model's states stay few.
+  task dr16_reset();
+    logic [P-1:0] requesting;
+    logic [P-1:0] recovering;
+    int unsigned admissions[P];
+    $display("[%0d] DR-16: requests from the first cycle after reset", scoreboard.cycle);
+    knobs.fail_percent = 0;
+    requesting = P'(4'hF);
+
+    // Fix the configuration across the resets, with distinct priorities
+    vif.cfg <= '0;
+    vif.cfg.budget <= '1;
+    vif.cfg.hold_limit <= '1;
+    for (int unsigned p = 0; p < P; p++) begin
+      vif.cfg.cost[p] <= 8'd10;
+      vif.cfg.prio[p] <= PRIO_W'(p);
+    end
+    cycles(2);
+
+    for (int unsigned round = 0; round < 4; round++) begin
+      recovering = '0;
+      for (int unsigned p = 0; p < 4; p++) begin
+        recovering[p] = ((p + round) % 2) == 0;
+      end
+      reset_with(recovering, requesting);
+      for (int unsigned p = 0; p < P; p++) begin
+        admissions[p] = scoreboard.admissions[p];
+      end
+      cycles(FABRIC_ROUND_TRIP);
+      for (int unsigned p = 0; p < 4; p++) begin
+        expect_true(scoreboard.admissions[p] == admissions[p],
+                    $sformatf("DR-16: partition %0d not admitted within a round trip of reset", p));
+      end
+      cycles(600);
+      for (int unsigned p = 0; p < 4; p++) begin
+        expect_true(scoreboard.admissions[p] > admissions[p],
+                    $sformatf("DR-16: partition %0d admitted once its status is fresh", p));
+      end
+      vif.sm_test_req <= '0;
+      drain("DR-16 reset");
+    end
+  endtask
+
+  // Budget raised, lowered, raised and lowered again with writes about one
+  // or two round trips apart, starting from a held and stopped run. A resume
+  // in that time makes the stopped status in flight stale, and it must not
+  // release the cost of a run that shifts again.
+  task dr16_budget();
+    int unsigned gap;
+    int unsigned admissions;
+    $display("[%0d] DR-16: budget writes one and two round trips apart", scoreboard.cycle);
+    knobs.run_min = 60000;
+    knobs.run_max = 60000;
+    knobs.stop_delay_max = 40;
+    knobs.fail_percent = 0;
+    vif.cfg.budget  <= 16'd20;
+    vif.cfg.cost[0] <= 8'd10;
+    vif.cfg.prio[0] <= 2'd3;
+    vif.cfg.cost[1] <= 8'd10;
+    vif.cfg.prio[1] <= 2'd0;
+    vif.cfg.cost[2] <= 8'd5;
+    vif.cfg.prio[2] <= 2'd1;
+    cycles(4);
+    sw_start(P'(3));
+    cycles(80);
+    expect_true(slices[0].shifting() && slices[1].shifting(), "DR-16: A and B run");
+
+    // Hold B with C waiting, so C fits only once B has stopped
+    admissions = scoreboard.admissions[2];
+    sw_start(P'(4));
+    cycles(40);
+    expect_true(scoreboard.admissions[2] == admissions, "DR-16: C waits for budget");
+    set_budget(15);
+    cycles(300);
+    expect_true(scoreboard.admissions[2] == admissions + 1, "DR-16: C admitted once B stopped");
+
+    for (int unsigned round = 0; round < 2; round++) begin
+      for (int offset = -2; offset <= 2; offset++) begin
+        gap = (round + 1) * FABRIC_ROUND_TRIP + offset;
+        expect_true(slices[1].stopped && (vif.status.counted == 16'd15),
+                    $sformatf("DR-16: B held and stopped before gap %0d", gap));
+        set_budget(25);
+        cycles(gap - 1);
+        set_budget(15);
+        cycles(gap - 1);
+        set_budget(25);
+        cycles(gap - 1);
+        set_budget(15);
+        cycles(300);
+        expect_true(slices[1].state == sched_slice_stub::SLICE_RUN && slices[1].stopped,
+                    $sformatf("DR-16: B held and stopped after gap %0d", gap));
+        expect_true(slices[0].shifting() && slices[2].shifting(),
+                    $sformatf("DR-16: A and C run after gap %0d", gap));
+        expect_true((vif.status.counted == 16'd15) && (vif.status.enforced == 16'd15),
+                    $sformatf("DR-16: A and C counted against 15 after gap %0d", gap));
+      end
+    end
+    expect_true(scoreboard.admissions[2] == admissions + 1, "DR-16: C admitted once");
+    sw_abort(P'(7));
+    knobs.run_min = 30;
+    knobs.run_max = 200;
+    knobs.stop_delay_max = 8;
+    drain("DR-16 budget");
   endtask
 
 endclass
