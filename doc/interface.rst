@@ -531,7 +531,11 @@ Every run end gives one ``sm_done`` pulse for its partition with
 ``RESULT`` register. A run that was admitted (its snapshot was requested) and
 did not pass also gives one fault report, as does every recovery. A request
 cancelled before admission, or refused for budget before admission, gives
-``sm_done`` only.
+``sm_done`` only. Two ends of one partition never share a cycle. When the end
+of a run meets a cancellation or refusal of the request pending behind it,
+the end of the run goes out first and the other follows in a later cycle.
+Each cycle in which ``sm_done[p]`` is high carries one end, so two ends in
+consecutive cycles show as ``sm_done[p]`` high for two cycles.
 
 Fault reports
 ~~~~~~~~~~~~~
@@ -540,7 +544,10 @@ The report stream holds at most one report per partition. A partition whose
 report has not yet been taken is not admitted again, so no report is lost or
 overwritten. Among waiting reports the order is free, and so is the order of two run
 ends of different partitions in one cycle. ``sm_fault_valid``
-holds with its fields until ``sm_fault_ready`` is high.
+holds with its fields until ``sm_fault_ready`` is high. A report still
+waiting when the internal warm reset asserts is lost with the rest of Diag's
+state. Only a partition that is out of service at the reset reports again,
+through its recovery.
 
 Scheduler
 ---------
@@ -553,14 +560,27 @@ round-robin among equals.
 
 * A pending partition with ``UPDATE_MASK`` bit set is passed over, without
   blocking others, until the bit clears.
-* A partition that is admitted, faulted, recovering, or whose previous fault
-  report has not been taken, is not eligible and blocks nothing.
-* A pending partition whose cost alone exceeds ``BUDGET`` ends at once with
-  BUDGET.
+* A partition that is admitted, guarded, recovering or faulted, whose slice
+  is still ending an earlier run, or whose previous fault report has not been
+  taken, is not eligible and blocks nothing.
+* A pending partition whose cost alone exceeds ``BUDGET`` ends with BUDGET
+  as soon as no run of it is admitted, even while it is passed over or not
+  eligible.
 * The best eligible pending partition is admitted if its cost fits the
   enforced budget minus the counted sum. Among equal keys the first in
   round-robin order that fits is admitted. If none of them fits, nothing of
   lower priority is admitted until one does.
+
+A run's cost is ``PART_COST.cost`` as it reads at admission, and a later
+write to it changes only later runs. ``PART_COST.prio`` is read live, for
+holds and resumes as well as for admissions.
+
+After the internal warm reset releases, the scheduler admits nothing for a
+fabric round trip plus two cycles, where the round trip is twice the fabric
+stages of the build plus two (6 cycles in the small build and 8 in the large
+build). Slice status that crossed the fabric before the reset is never
+trusted, so a request taken in the first cycle after release does not reach a
+guarded or recovering partition. Requests taken during that time stay pending.
 
 Budget
 ~~~~~~
@@ -570,8 +590,12 @@ is enforced at once. When ``BUDGET`` falls below the counted sum, runs are
 held, lowest priority first, until the counted sum of the rest fits. A held
 run stops at its next shift cycle outside a capture window, within one
 capture window plus one shift period, and its cost leaves the counted sum
-once its slice reports it stopped. The enforced budget takes the new value
-once the held runs have stopped. While a decrease is pending, nothing is
+once its slice reports it stopped. Only a report sent after the latest hold
+or resume of that run counts, so the scheduler ignores the stopped status
+for a round trip plus two cycles after each hold change. Budget writes in
+quick succession (lowered, raised and lowered again) therefore never release
+the cost of a run that is still shifting. The enforced budget takes the new
+value once the held runs have stopped. While a decrease is pending, nothing is
 admitted or resumed. A held run whose cost alone exceeds ``BUDGET``, or that
 stays held ``HOLD_LIMIT`` cycles, ends through the abort exit with BUDGET.
 Held runs resume in priority order as budget frees, before any new admission
@@ -592,7 +616,9 @@ a run that also has a new request pending behind it ends both, the run with
 its own ``sm_done`` ABORTED through the exit and the pending request with
 another. A second abort that arrives before the first cancellation's
 ``sm_done`` has gone out merges into it. A request that arrives after an
-abort is kept.
+abort is kept. When an abort meets a pending request that the scheduler is
+refusing for budget, the order is free, and the request ends once with either
+ABORTED or BUDGET.
 
 ============================================== =================================
 Partition state when the abort arrives         Outcome
@@ -695,17 +721,32 @@ Both masters see one register space through one register-file port. The APB
 takes exactly two wait states for a read and one for a write (``PREADY`` high
 in the third and second access cycle), except while a snapshot holds the
 access off, after which the same waits apply. A transfer whose setup phase
-falls while the internal warm reset is asserted takes one more wait state. ``PSLVERR`` is 1 for an
-unmapped address, a write to a read-only register, a write refused by the
-lock, a partial-strobe write to a table word, a mismatched table commit, and
-a refused ``ATE_OWNER`` write. A refused write changes nothing. Reads of
-write-only registers return 0 without error.
+falls while the internal warm reset is asserted takes one more wait state.
+
+A transfer that has not completed when the guard freezes for a warm reset
+is carried out again after the reset, against the state the reset left, and
+its ``PREADY``, ``PRDATA`` and ``PSLVERR`` come from that second execution.
+A write granted in the last cycle before the freeze has then taken effect
+twice. The reset clears every register and both staging registers, so the
+repeated write acts on reset values, and a repeated table commit finds its
+staging empty and is refused although the first commit has already written
+the entry.
+
+``PSLVERR`` is 1 for an unmapped address, a write to a read-only register, a
+write refused by the lock, a partial-strobe write to a table word, a mismatched table commit, and
+a refused ``ATE_OWNER`` write. A refused write changes nothing, except that
+a refused table commit still empties its master's staging register (see
+`Table words`_). Reads of write-only registers return 0 without error, and an
+unmapped read returns 0 with ``PSLVERR``.
 
 For registers, ``PSTRB`` selects the bytes written. When APB and TAP write one
 register in the same cycle, the APB write is applied first and the TAP write
 second, so both land and the TAP's value remains. For command and W1C
 registers both take effect. If the APB write sets the lock in that cycle, the
-TAP write is refused.
+TAP write is refused. Two table commits (writes to ``CONTROL``) in one cycle
+share the one shadow table port, so the TAP commit waits a cycle and lands
+after the APB commit. When both commit the same entry, the TAP's entry
+remains.
 
 Table words
 ~~~~~~~~~~~
@@ -722,9 +763,10 @@ writes need all four strobes. Reads return the committed shadow contents.
 Lock
 ~~~~
 
-Writing ``LOCK_KEY`` (4C4F434Bh) with all four strobes to ``LOCK`` sets the lock, and only ``por_n``
-or ``rst_n`` clears it. Once locked, writes to configuration registers (marked
-C in the map) are refused on both ports, and the TAP cannot write at all.
+Writing ``LOCK_KEY`` (4C4F434Bh) with all four strobes to ``LOCK`` sets the
+lock, and only ``por_n`` or ``rst_n`` clears it. Any other write to ``LOCK``
+is accepted and has no effect. Once locked, writes to configuration registers
+(marked C in the map) are refused on both ports, and the TAP cannot write at all.
 Tables, ``EXPECTED_CRC``, ``UPDATE_MASK``, commands, ``IRQ_STATUS``,
 ``IRQ_ENABLE`` and ``FAILLOG_POP`` stay writable from APB.
 
@@ -733,13 +775,16 @@ Register map
 
 Access types are RO (read only), RW, C (configuration, read-write until
 locked), W1C and WO (write only, reads 0). Reset values are 0 unless given.
+Bits that a register does not list read as 0, and writes to them are ignored.
 
 Global registers:
 
 ======= ================ ==== =================================================
 Offset  Name             Type Fields
 ======= ================ ==== =================================================
-000h    ID               RO   424C0100h
+000h    ID               RO   [31:16] block code 424Ch, [15:8] major
+                              release, [7:0] minor release. Reads
+                              424C0100h (release 1.0)
 004h    BUILD            RO   [7:0] P, [15:8] maximum chain length,
                               [19:16] D, [27:20] NUM_CHANNELS
 008h    CHAINS           RO   [15:0] C
@@ -781,7 +826,9 @@ Offset  Name             Type Fields
 
 ``IRQ_STATUS`` bits are set by their events and cleared by writing 1. A set
 and a clear of one bit in the same cycle leave it set. ``irq`` is high while
-any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both 1. The timer counts
+any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both 1. It is registered, so
+a write to either register reaches ``irq`` in the cycle after the write's
+``PREADY``. The timer counts
 ``clk`` cycles and restarts when a write changes ``TIMER_PERIOD``. An ``ATE_OWNER``
 write is refused while the partition it names, or the one it replaces, is
 running, whether or not its enable bit is set, and an owner that names a
