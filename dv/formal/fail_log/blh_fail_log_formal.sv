@@ -1,0 +1,176 @@
+// Fail log order and drop count proof
+
+module blh_fail_log_formal
+  import blh_build_pkg::*;
+  import blh_pkg::*;
+(
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input blh_record_msg_t                        fabric_diag_record,
+    input blh_slice_status_t [NUM_PARTITIONS-1:0] fabric_diag_status,
+    input blh_run_end_t                           sched_diag_end,
+    input logic                                   sm_fault_ready,
+    input logic                                   access_diag_log_pop,
+    input blh_irq_t                               access_diag_irq_clear,
+    input blh_irq_t                               access_diag_irq_enable,
+    input logic                                   track_select
+);
+
+  localparam int unsigned P = NUM_PARTITIONS;
+  localparam int unsigned PTR_W = $clog2(LOG_DEPTH);
+  localparam int unsigned COUNT_W = $clog2(LOG_DEPTH + 1);
+  localparam int unsigned DROP_W = 16;
+  localparam int unsigned DROP_SUM_W = $clog2(P + 1);
+
+  logic diag_fabric_record_ready;
+  logic [P-1:0] diag_fabric_rerun_grant;
+  logic [P-1:0] diag_sched_report_pending;
+  logic [P-1:0] sm_done;
+  logic [P-1:0][3:0] sm_result;
+  logic sm_fault_valid;
+  logic [PART_W-1:0] sm_fault_partition;
+  logic [3:0] sm_fault_code;
+  logic [3:0] sm_fault_interval;
+  logic irq;
+  blh_log_status_t diag_access_log;
+  blh_irq_t diag_access_irq;
+  blh_part_result_t [P-1:0] diag_access_result;
+
+  logic started_q = 1'b0;
+  logic push_fire;
+  logic pop_fire;
+  logic tracking_q;
+  blh_fail_record_t tracked_q;
+  logic [COUNT_W-1:0] ahead_q;
+  logic [PTR_W-1:0] tracked_slot;
+  logic [DROP_SUM_W-1:0] drops_now;
+  logic [DROP_SUM_W-1:0] drops_seen_q;
+  logic [DROP_W:0] drop_total;
+  logic [DROP_W-1:0] expected_dropped_q;
+
+  blh_diag u_diag (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .fabric_diag_record       (fabric_diag_record),
+      .diag_fabric_record_ready (diag_fabric_record_ready),
+      .fabric_diag_status       (fabric_diag_status),
+      .diag_fabric_rerun_grant  (diag_fabric_rerun_grant),
+      .sched_diag_end           (sched_diag_end),
+      .diag_sched_report_pending(diag_sched_report_pending),
+      .sm_done                  (sm_done),
+      .sm_result                (sm_result),
+      .sm_fault_valid           (sm_fault_valid),
+      .sm_fault_ready           (sm_fault_ready),
+      .sm_fault_partition       (sm_fault_partition),
+      .sm_fault_code            (sm_fault_code),
+      .sm_fault_interval        (sm_fault_interval),
+      .irq                      (irq),
+      .diag_access_log          (diag_access_log),
+      .access_diag_log_pop      (access_diag_log_pop),
+      .diag_access_irq          (diag_access_irq),
+      .access_diag_irq_clear    (access_diag_irq_clear),
+      .access_diag_irq_enable   (access_diag_irq_enable),
+      .diag_access_result       (diag_access_result)
+  );
+
+  // Start from reset
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_n);
+    end
+  end
+
+  assign push_fire = fabric_diag_record.valid && diag_fabric_record_ready;
+  assign pop_fire  = access_diag_log_pop && diag_access_log.not_empty;
+
+  // Follow one accepted record, chosen freely
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracking_q <= 1'b0;
+      tracked_q  <= '0;
+      ahead_q    <= '0;
+    end else if (tracking_q) begin
+      if (pop_fire) begin
+        if (ahead_q == '0) begin
+          tracking_q <= 1'b0;
+        end else begin
+          ahead_q <= ahead_q - 1'b1;
+        end
+      end
+    end else if (push_fire && track_select) begin
+      tracking_q <= 1'b1;
+      tracked_q  <= fabric_diag_record.record;
+      ahead_q    <= COUNT_W'(diag_access_log.entries) - (pop_fire ? 1'b1 : 1'b0);
+    end
+  end
+
+  // Records leave in arrival order, none lost, none repeated
+  always_comb begin
+    if (rst_n) begin
+      if (tracking_q && pop_fire && (ahead_q == '0)) begin
+        assert (diag_access_log.record == tracked_q);
+      end
+      if (tracking_q) begin
+        assert (ahead_q < COUNT_W'(diag_access_log.entries));
+      end
+      assert (int'(diag_access_log.entries) <= int'(LOG_DEPTH));
+      assert (diag_access_log.not_empty == (diag_access_log.entries != '0));
+      assert (diag_fabric_record_ready == (int'(diag_access_log.entries) < int'(LOG_DEPTH)));
+    end
+  end
+
+  // Recount the drops, saturating like the register
+  always_comb begin
+    drops_now = '0;
+    for (int unsigned p = 0; p < P; p++) begin
+      drops_now = drops_now + DROP_SUM_W'(fabric_diag_status[p].record_dropped);
+    end
+  end
+
+  assign drop_total = {1'b0, expected_dropped_q} + (DROP_W + 1)'(drops_seen_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drops_seen_q <= '0;
+      expected_dropped_q <= '0;
+    end else begin
+      drops_seen_q <= drops_now;
+      expected_dropped_q <= drop_total[DROP_W] ? '1 : drop_total[DROP_W-1:0];
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (diag_access_log.dropped == expected_dropped_q);
+    end
+  end
+
+  // Check the state that makes the proof inductive
+  assign tracked_slot = u_diag.u_log.read_ptr_q + PTR_W'(ahead_q);
+
+  always_comb begin
+    if (rst_n) begin
+      assert (PTR_W'(u_diag.u_log.write_ptr_q - u_diag.u_log.read_ptr_q) ==
+              PTR_W'(u_diag.u_log.count_q));
+      assert (u_diag.drop_sum_q == drops_seen_q);
+      if (tracking_q) begin
+        assert (u_diag.u_log.storage_q[tracked_slot] == tracked_q);
+      end
+    end
+  end
+
+  // See a full log refuse a record, and two drops in one cycle
+  always_comb begin
+    if (rst_n) begin
+      cover (fabric_diag_record.valid && !diag_fabric_record_ready);
+      cover (tracking_q && pop_fire && (ahead_q == '0) &&
+             (int'(diag_access_log.entries) == int'(LOG_DEPTH)));
+      cover ((drops_seen_q > 1) && (expected_dropped_q != '0));
+    end
+  end
+
+endmodule

@@ -1,0 +1,20 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 40
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -f rtl/blh_lbist_large.f blh_fail_log_formal.sv --top blh_fail_log_formal
+prep -top blh_fail_log_formal
+
+[files]
+rtl
+dv/formal/fail_log/blh_fail_log_formal.sv
