@@ -8,6 +8,7 @@ bind blh_fifo blh_fifo_chk #(
     .rst_n     (rst_n),
     .push_valid(push_valid),
     .push_ready(push_ready),
+    .push_data (push_data),
     .pop_valid (pop_valid),
     .pop_ready (pop_ready),
     .pop_data  (pop_data),
