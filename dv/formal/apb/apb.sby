@@ -1,0 +1,20 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 6
+cover: mode cover
+cover: depth 30
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -U SYNTHESIS -f rtl/blh_lbist_small.f blh_apb_formal.sv --top blh_apb_formal
+prep -top blh_apb_formal
+
+[files]
+rtl
+dv/formal/apb/blh_apb_formal.sv

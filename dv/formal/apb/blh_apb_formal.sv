@@ -1,0 +1,287 @@
+// APB port proof
+
+module blh_apb_formal
+  import blh_build_pkg::*;
+  import blh_pkg::*;
+(
+    input logic                                   clk,
+    input logic                                   por_n,
+    input logic                                   rst_n,
+    input logic                                   PSEL,
+    input logic                                   PENABLE,
+    input logic                                   PWRITE,
+    input logic              [        ADDR_W-1:0] PADDR,
+    input logic              [        DATA_W-1:0] PWDATA,
+    input logic              [      DATA_W/8-1:0] PSTRB,
+    input logic              [               2:0] PPROT,
+    input logic                                   tms,
+    input logic                                   tdi,
+    input logic                                   trst_n,
+    input blh_snap_req_t                          sched_access_snap_req,
+    input blh_table_req_t                         fabric_access_table_req,
+    input blh_sched_status_t                      sched_access_status,
+    input blh_slice_status_t [NUM_PARTITIONS-1:0] fabric_access_status,
+    input blh_log_status_t                        diag_access_log,
+    input blh_irq_t                               diag_access_irq,
+    input blh_part_result_t  [NUM_PARTITIONS-1:0] diag_access_result
+);
+
+  logic guard_freeze;
+  logic core_rst_n;
+  logic [DATA_W-1:0] PRDATA;
+  logic PREADY;
+  logic PSLVERR;
+  logic tdo;
+  logic tdo_en;
+  blh_sched_cfg_t access_sched_cfg;
+  blh_sw_cmd_t access_sched_cmd;
+  logic access_sched_snap_ready;
+  blh_snap_rsp_t access_sched_snap_rsp;
+  blh_snap_word_t access_fabric_snap_word;
+  blh_glb_cfg_t access_fabric_glb_cfg;
+  blh_ate_owner_t [NUM_GROUPS-1:0] access_fabric_ate_owner;
+  logic access_fabric_table_ready;
+  blh_table_rsp_t access_fabric_table_rsp;
+  logic access_diag_log_pop;
+  blh_irq_t access_diag_irq_clear;
+  blh_irq_t access_diag_irq_enable;
+
+  logic started_q = 1'b0;
+  logic in_transfer_q;
+  logic write_q;
+  logic [ADDR_W-1:0] addr_q;
+  logic [DATA_W-1:0] wdata_q;
+  logic [DATA_W/8-1:0] strb_q;
+  logic snap_pending_q;
+  blh_snap_req_t snap_req_q;
+  logic landed_q;
+  logic apb_landing;
+  logic frozen_q;
+  logic fresh_q;
+
+  blh_reset_ctrl u_reset_ctrl (
+      .clk         (clk),
+      .por_n       (por_n),
+      .rst_n       (rst_n),
+      .guard_freeze(guard_freeze),
+      .core_rst_n  (core_rst_n)
+  );
+
+  // The TAP runs on clk here, so both masters meet in every cycle pattern
+  blh_access u_access (
+      .clk                      (clk),
+      .por_n                    (por_n),
+      .rst_n                    (core_rst_n),
+      .guard_freeze             (guard_freeze),
+      .PSEL                     (PSEL),
+      .PENABLE                  (PENABLE),
+      .PWRITE                   (PWRITE),
+      .PADDR                    (PADDR),
+      .PWDATA                   (PWDATA),
+      .PSTRB                    (PSTRB),
+      .PPROT                    (PPROT),
+      .PRDATA                   (PRDATA),
+      .PREADY                   (PREADY),
+      .PSLVERR                  (PSLVERR),
+      .tck                      (clk),
+      .tms                      (tms),
+      .tdi                      (tdi),
+      .tdo                      (tdo),
+      .tdo_en                   (tdo_en),
+      .trst_n                   (trst_n),
+      .access_sched_cfg         (access_sched_cfg),
+      .access_sched_cmd         (access_sched_cmd),
+      .sched_access_snap_req    (sched_access_snap_req),
+      .access_sched_snap_ready  (access_sched_snap_ready),
+      .access_sched_snap_rsp    (access_sched_snap_rsp),
+      .access_fabric_snap_word  (access_fabric_snap_word),
+      .access_fabric_glb_cfg    (access_fabric_glb_cfg),
+      .access_fabric_ate_owner  (access_fabric_ate_owner),
+      .fabric_access_table_req  (fabric_access_table_req),
+      .access_fabric_table_ready(access_fabric_table_ready),
+      .access_fabric_table_rsp  (access_fabric_table_rsp),
+      .sched_access_status      (sched_access_status),
+      .fabric_access_status     (fabric_access_status),
+      .diag_access_log          (diag_access_log),
+      .access_diag_log_pop      (access_diag_log_pop),
+      .diag_access_irq          (diag_access_irq),
+      .access_diag_irq_clear    (access_diag_irq_clear),
+      .access_diag_irq_enable   (access_diag_irq_enable),
+      .diag_access_result       (diag_access_result)
+  );
+
+  // Start from a power-on reset that is then released for good
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!por_n);
+      assume (!rst_n);
+    end else begin
+      assume (por_n);
+    end
+  end
+
+  // Remember the transfer in progress. The master is not reset by the warm
+  // reset, so a transfer runs on across it.
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      in_transfer_q <= 1'b0;
+      write_q <= 1'b0;
+      addr_q <= '0;
+      wdata_q <= '0;
+      strb_q <= '0;
+    end else begin
+      in_transfer_q <= PSEL && !(PENABLE && PREADY);
+      if (PSEL && !PENABLE) begin
+        write_q <= PWRITE;
+        addr_q  <= PADDR;
+        wdata_q <= PWDATA;
+        strb_q  <= PSTRB;
+      end
+    end
+  end
+
+  // Drive APB4 as a master does
+  always_comb begin
+    if (started_q) begin
+      if (in_transfer_q) begin
+        assume (PSEL && PENABLE);
+        assume (PWRITE == write_q && PADDR == addr_q && PWDATA == wdata_q && PSTRB == strb_q);
+      end else begin
+        assume (!PENABLE);
+      end
+    end
+  end
+
+  // Hold a snapshot request until it is taken
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      snap_pending_q <= 1'b0;
+      snap_req_q <= '0;
+    end else begin
+      snap_pending_q <= sched_access_snap_req.valid && !access_sched_snap_ready && core_rst_n;
+      snap_req_q <= sched_access_snap_req;
+    end
+  end
+
+  always_comb begin
+    if (snap_pending_q && core_rst_n) begin
+      assume (sched_access_snap_req == snap_req_q);
+    end
+  end
+
+  // Count what the transfer wrote or read since the last core reset
+  assign apb_landing = u_access.apb_grant;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      landed_q <= 1'b0;
+    end else if (PSEL && !PENABLE) begin
+      landed_q <= 1'b0;
+    end else if (apb_landing) begin
+      landed_q <= 1'b1;
+    end
+  end
+
+  // Ready and error follow the protocol
+  always_comb begin
+    if (started_q) begin
+      if (PREADY) begin
+        assert (PSEL && PENABLE);
+      end
+      if (PSLVERR) begin
+        assert (PREADY);
+      end
+      if (!PREADY) begin
+        assert (PRDATA == '0);
+      end
+    end
+  end
+
+  // Nothing is accepted while the logic behind the port is in reset
+  always_comb begin
+    if (started_q) begin
+      if (PREADY) begin
+        assert (core_rst_n && !guard_freeze);
+      end
+      if (apb_landing) begin
+        assert (core_rst_n && !guard_freeze);
+      end
+    end
+  end
+
+  // Each transfer reaches the register file exactly once, with its own
+  // address, data and strobes
+  always_comb begin
+    if (started_q && core_rst_n) begin
+      if (apb_landing) begin
+        assert (in_transfer_q && PSEL && PENABLE);
+        assert (!landed_q);
+        assert (u_access.apb_req.write == PWRITE && u_access.apb_req.addr == PADDR);
+        if (PWRITE) begin
+          assert (u_access.apb_req.wdata == PWDATA && u_access.apb_req.strb == PSTRB);
+        end
+      end
+      if (PREADY) begin
+        assert (landed_q);
+      end
+    end
+  end
+
+  // Check the state that makes the proof inductive
+  always_comb begin
+    if (started_q && core_rst_n) begin
+      if (u_access.u_apb.pending_q || u_access.u_apb.issued_q) begin
+        assert (in_transfer_q);
+        assert (u_access.u_apb.write_q == write_q && u_access.u_apb.addr_q == addr_q);
+        assert (u_access.u_apb.wdata_q == wdata_q && u_access.u_apb.strb_q == strb_q);
+      end
+      if (u_access.u_apb.pending_q) begin
+        assert (!u_access.u_apb.issued_q && !landed_q);
+      end
+      if (u_access.u_apb.issued_q) begin
+        assert (landed_q);
+      end
+      if (u_access.u_apb.write_done_q) begin
+        assert (u_access.u_apb.issued_q && u_access.u_apb.write_q);
+      end
+      if (u_access.u_regfile.read_valid_q1 && !u_access.u_regfile.read_tap_q1) begin
+        assert (u_access.u_apb.issued_q && !u_access.u_apb.write_q);
+        assert (!u_access.u_apb.write_done_q);
+      end
+      if (u_access.u_regfile.read_rsp_q2.valid && !u_access.u_regfile.read_rsp_q2.tap) begin
+        assert (u_access.u_apb.issued_q && !u_access.u_apb.write_q);
+        assert (!u_access.u_apb.write_done_q);
+        assert (!(u_access.u_regfile.read_valid_q1 && !u_access.u_regfile.read_tap_q1));
+      end
+    end
+  end
+
+  // See a write complete in the first cycle after the guard thaws, and a
+  // transfer held off by a snapshot
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      frozen_q <= 1'b0;
+      fresh_q  <= 1'b0;
+    end else begin
+      frozen_q <= guard_freeze;
+      if (frozen_q && !guard_freeze) begin
+        fresh_q <= PSEL && !PENABLE && PWRITE;
+      end else if (PREADY) begin
+        fresh_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (started_q) begin
+      cover (fresh_q && PREADY);
+      cover (u_access.snap_busy && PSEL && PENABLE && !PREADY && PADDR[15]);
+      cover (PREADY && PSLVERR && PWRITE);
+    end
+  end
+
+endmodule
