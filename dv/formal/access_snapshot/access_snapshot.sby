@@ -1,0 +1,20 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 30
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -U SYNTHESIS -f rtl/blh_lbist_small.f blh_access_snapshot_formal.sv --top blh_access_snapshot_formal
+prep -top blh_access_snapshot_formal
+
+[files]
+rtl
+dv/formal/access_snapshot/blh_access_snapshot_formal.sv

@@ -1,0 +1,412 @@
+// Snapshot atomicity proof
+
+module blh_access_snapshot_formal
+  import blh_build_pkg::*;
+  import blh_pkg::*;
+(
+    input logic                                   clk,
+    input logic                                   por_n,
+    input logic                                   rst_n,
+    input logic                                   PSEL,
+    input logic                                   PENABLE,
+    input logic                                   PWRITE,
+    input logic              [        ADDR_W-1:0] PADDR,
+    input logic              [        DATA_W-1:0] PWDATA,
+    input logic              [      DATA_W/8-1:0] PSTRB,
+    input logic                                   tms,
+    input logic                                   tdi,
+    input logic                                   trst_n,
+    input blh_snap_req_t                          sched_access_snap_req,
+    input blh_table_req_t                         fabric_access_table_req,
+    input blh_sched_status_t                      sched_access_status,
+    input blh_slice_status_t [NUM_PARTITIONS-1:0] fabric_access_status,
+    input blh_log_status_t                        diag_access_log,
+    input blh_irq_t                               diag_access_irq,
+    input blh_part_result_t  [NUM_PARTITIONS-1:0] diag_access_result,
+    input logic              [NUM_PARTITIONS-1:0] run_end,
+    input logic              [  TABLE_ADDR_W-1:0] watched
+);
+
+  localparam int unsigned P = NUM_PARTITIONS;
+  localparam int unsigned CFG_PADDED_W = RUN_CFG_WORDS * DATA_W;
+
+  logic guard_freeze;
+  logic core_rst_n;
+  logic [DATA_W-1:0] PRDATA;
+  logic PREADY;
+  logic PSLVERR;
+  logic tdo;
+  logic tdo_en;
+  blh_sched_cfg_t access_sched_cfg;
+  blh_sw_cmd_t access_sched_cmd;
+  logic access_sched_snap_ready;
+  blh_snap_rsp_t access_sched_snap_rsp;
+  blh_snap_word_t access_fabric_snap_word;
+  blh_glb_cfg_t access_fabric_glb_cfg;
+  blh_ate_owner_t [NUM_GROUPS-1:0] access_fabric_ate_owner;
+  logic access_fabric_table_ready;
+  blh_table_rsp_t access_fabric_table_rsp;
+  logic access_diag_log_pop;
+  blh_irq_t access_diag_irq_clear;
+  blh_irq_t access_diag_irq_enable;
+
+  logic started_q = 1'b0;
+  logic in_transfer_q;
+  logic write_q;
+  logic [ADDR_W-1:0] addr_q;
+  logic [DATA_W-1:0] wdata_q;
+  logic [DATA_W/8-1:0] strb_q;
+  logic snap_pending_q;
+  blh_snap_req_t snap_req_q;
+  logic [TABLE_ADDR_W-1:0] watched_q;
+  logic [PART_W-1:0] watched_partition;
+
+  logic [P-1:0] running_q;
+  logic [P-1:0] snapping_q;
+  logic [PART_W-1:0] active_partition;
+  logic capture;
+  logic watched_capture_q;
+  blh_table_entry_t shadow_entry_q;
+  logic entry_valid_q;
+  blh_table_entry_t entry_value_q;
+  logic [1:0] watched_read_q;
+  logic [1:0] read_running_q;
+  blh_run_cfg_t cfg_seen_q;
+  logic [DATA_W-1:0] crc_seen_q;
+  logic busy_q;
+  logic [CFG_PADDED_W-1:0] cfg_captured_q;
+  logic table_written_q;
+  blh_access_pkg::blh_reg_decode_t apb_decode_expected;
+
+  blh_reset_ctrl u_reset_ctrl (
+      .clk         (clk),
+      .por_n       (por_n),
+      .rst_n       (rst_n),
+      .guard_freeze(guard_freeze),
+      .core_rst_n  (core_rst_n)
+  );
+
+  blh_access u_access (
+      .clk                      (clk),
+      .por_n                    (por_n),
+      .rst_n                    (core_rst_n),
+      .guard_freeze             (guard_freeze),
+      .PSEL                     (PSEL),
+      .PENABLE                  (PENABLE),
+      .PWRITE                   (PWRITE),
+      .PADDR                    (PADDR),
+      .PWDATA                   (PWDATA),
+      .PSTRB                    (PSTRB),
+      .PPROT                    (3'b000),
+      .PRDATA                   (PRDATA),
+      .PREADY                   (PREADY),
+      .PSLVERR                  (PSLVERR),
+      .tck                      (clk),
+      .tms                      (tms),
+      .tdi                      (tdi),
+      .tdo                      (tdo),
+      .tdo_en                   (tdo_en),
+      .trst_n                   (trst_n),
+      .access_sched_cfg         (access_sched_cfg),
+      .access_sched_cmd         (access_sched_cmd),
+      .sched_access_snap_req    (sched_access_snap_req),
+      .access_sched_snap_ready  (access_sched_snap_ready),
+      .access_sched_snap_rsp    (access_sched_snap_rsp),
+      .access_fabric_snap_word  (access_fabric_snap_word),
+      .access_fabric_glb_cfg    (access_fabric_glb_cfg),
+      .access_fabric_ate_owner  (access_fabric_ate_owner),
+      .fabric_access_table_req  (fabric_access_table_req),
+      .access_fabric_table_ready(access_fabric_table_ready),
+      .access_fabric_table_rsp  (access_fabric_table_rsp),
+      .sched_access_status      (sched_access_status),
+      .fabric_access_status     (fabric_access_status),
+      .diag_access_log          (diag_access_log),
+      .access_diag_log_pop      (access_diag_log_pop),
+      .diag_access_irq          (diag_access_irq),
+      .access_diag_irq_clear    (access_diag_irq_clear),
+      .access_diag_irq_enable   (access_diag_irq_enable),
+      .diag_access_result       (diag_access_result)
+  );
+
+  // Start from a power-on reset that is then released for good
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!por_n);
+      assume (!rst_n);
+    end else begin
+      assume (por_n);
+    end
+  end
+
+  // Drive APB4 as a master does
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      in_transfer_q <= 1'b0;
+      write_q <= 1'b0;
+      addr_q <= '0;
+      wdata_q <= '0;
+      strb_q <= '0;
+    end else begin
+      in_transfer_q <= PSEL && !(PENABLE && PREADY);
+      if (PSEL && !PENABLE) begin
+        write_q <= PWRITE;
+        addr_q  <= PADDR;
+        wdata_q <= PWDATA;
+        strb_q  <= PSTRB;
+      end
+    end
+  end
+
+  always_comb begin
+    if (started_q) begin
+      if (in_transfer_q) begin
+        assume (PSEL && PENABLE);
+        assume (PWRITE == write_q && PADDR == addr_q && PWDATA == wdata_q && PSTRB == strb_q);
+      end else begin
+        assume (!PENABLE);
+      end
+    end
+  end
+
+  // Request snapshots as the scheduler does: held until taken, and never for
+  // a partition whose run is still in progress
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      snap_pending_q <= 1'b0;
+      snap_req_q <= '0;
+      running_q <= '0;
+      snapping_q <= '0;
+    end else begin
+      snap_pending_q <= sched_access_snap_req.valid && !access_sched_snap_ready;
+      snap_req_q <= sched_access_snap_req;
+      for (int unsigned p = 0; p < P; p++) begin
+        if (sched_access_snap_req.valid && access_sched_snap_ready &&
+            (sched_access_snap_req.partition == PART_W'(p))) begin
+          snapping_q[p] <= 1'b1;
+        end else if (access_sched_snap_rsp.valid &&
+                     (access_sched_snap_rsp.partition == PART_W'(p))) begin
+          snapping_q[p] <= 1'b0;
+        end
+        if (access_sched_snap_rsp.valid && (access_sched_snap_rsp.partition == PART_W'(p)) &&
+            (access_sched_snap_rsp.status == SNAP_OK)) begin
+          running_q[p] <= 1'b1;
+        end else if (run_end[p]) begin
+          running_q[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (started_q && core_rst_n) begin
+      if (snap_pending_q) begin
+        assume (sched_access_snap_req == snap_req_q);
+      end
+      if (sched_access_snap_req.valid) begin
+        assume (!running_q[sched_access_snap_req.partition]);
+        assume (!snapping_q[sched_access_snap_req.partition]);
+      end
+    end
+  end
+
+  // Watch one table entry for the whole trace
+  always_ff @(posedge clk) begin
+    watched_q <= watched;
+  end
+
+  always_comb begin
+    if (started_q) begin
+      assume (watched == watched_q);
+    end
+  end
+
+  assign watched_partition = watched[TABLE_ADDR_W-1-:PART_W];
+  assign active_partition = u_access.u_snapshot.active_addr[TABLE_ADDR_W-1-:PART_W];
+  assign capture = (u_access.u_snapshot.state_q == 3'd1);
+
+  // Remember the shadow entry as its snapshot starts, and what the active
+  // table holds for it since
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      watched_capture_q <= 1'b0;
+      shadow_entry_q <= '0;
+      entry_valid_q <= 1'b0;
+      entry_value_q <= '0;
+    end else begin
+      if (capture && (u_access.u_snapshot.partition_q == watched_partition)) begin
+        watched_capture_q <= 1'b1;
+        shadow_entry_q <= u_access.u_shadow_ram.g_array.storage_q[watched];
+      end else if (!u_access.snap_busy) begin
+        watched_capture_q <= 1'b0;
+      end
+      if (u_access.u_snapshot.active_enable && u_access.u_snapshot.active_write &&
+          (u_access.u_snapshot.active_addr == watched)) begin
+        entry_valid_q <= 1'b1;
+        entry_value_q <= u_access.u_snapshot.copy_data_q2;
+      end
+    end
+  end
+
+  // Follow prefetch reads of the watched entry through their two stages
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      watched_read_q <= '0;
+      read_running_q <= '0;
+    end else begin
+      watched_read_q <= {
+        watched_read_q[0],
+        fabric_access_table_req.valid && access_fabric_table_ready &&
+            ({fabric_access_table_req.partition, fabric_access_table_req.entry} == watched)
+      };
+      read_running_q <= {read_running_q[0], running_q[watched_partition] && entry_valid_q};
+    end
+  end
+
+  // The active table and the run registers of a partition change only by its
+  // own snapshot, outside its run
+  always_comb begin
+    if (started_q && core_rst_n) begin
+      if (u_access.u_snapshot.active_enable && u_access.u_snapshot.active_write) begin
+        assert (u_access.snap_busy && (active_partition == u_access.snap_partition));
+        assert (!running_q[active_partition]);
+      end
+      if (access_fabric_snap_word.valid) begin
+        assert (!running_q[access_fabric_snap_word.partition]);
+        assert (access_fabric_snap_word.partition == u_access.snap_partition);
+        assert (access_fabric_snap_word.data ==
+                cfg_captured_q[DATA_W*access_fabric_snap_word.index+:DATA_W]);
+      end
+    end
+  end
+
+  // A snapshot copies the shadow entry as it stood at the start, which no
+  // write can change until the copy ends
+  always_comb begin
+    if (started_q && core_rst_n && watched_capture_q) begin
+      assert (u_access.u_shadow_ram.g_array.storage_q[watched] == shadow_entry_q);
+      if (u_access.u_snapshot.active_enable && u_access.u_snapshot.active_write &&
+          (u_access.u_snapshot.active_addr == watched)) begin
+        assert (u_access.u_snapshot.copy_data_q2 == shadow_entry_q);
+      end
+    end
+  end
+
+  // A run reads back exactly what its snapshot wrote
+  always_comb begin
+    if (started_q && core_rst_n && watched_read_q[1] && read_running_q[1]) begin
+      assert (access_fabric_table_rsp.valid);
+      assert (access_fabric_table_rsp.data == entry_value_q);
+    end
+  end
+
+  // Check the state that makes the proof inductive
+  blh_reg_decode u_decode_check (
+      .addr  (u_access.u_apb.addr_q),
+      .decode(apb_decode_expected)
+  );
+
+  always_comb begin
+    if (started_q && core_rst_n) begin
+      if (u_access.snap_busy) begin
+        assert (snapping_q == (P'(1) << u_access.snap_partition));
+      end else if (!u_access.u_snapshot.snap_rsp_q.valid) begin
+        assert (snapping_q == '0);
+      end
+      if (u_access.u_snapshot.snap_rsp_q.valid) begin
+        assert (snapping_q == (P'(1) << u_access.u_snapshot.snap_rsp_q.partition));
+        assert (!u_access.snap_busy);
+      end
+      assert ((running_q & snapping_q) == '0);
+      if (u_access.snap_busy && !capture) begin
+        assert (u_access.u_snapshot.cfg_padded == cfg_captured_q);
+      end
+      if (access_fabric_snap_word.valid) begin
+        assert (u_access.snap_busy && !capture);
+      end
+      if (u_access.u_apb.pending_q || u_access.u_apb.issued_q) begin
+        assert (u_access.u_apb.decode_q == apb_decode_expected);
+        assert (in_transfer_q && u_access.u_apb.addr_q == addr_q);
+        assert (u_access.u_apb.write_q == write_q && u_access.u_apb.strb_q == strb_q);
+      end
+      if (u_access.u_apb.pending_q) begin
+        assert (!u_access.u_apb.issued_q);
+      end
+      if (u_access.u_apb.write_done_q) begin
+        assert (u_access.u_apb.issued_q && u_access.u_apb.write_q);
+      end
+      if (u_access.u_regfile.read_valid_q1 && !u_access.u_regfile.read_tap_q1) begin
+        assert (u_access.u_apb.issued_q && !u_access.u_apb.write_q && !u_access.u_apb.write_done_q);
+      end
+      if (u_access.u_regfile.read_rsp_q2.valid && !u_access.u_regfile.read_rsp_q2.tap) begin
+        assert (u_access.u_apb.issued_q && !u_access.u_apb.write_q && !u_access.u_apb.write_done_q);
+        assert (!(u_access.u_regfile.read_valid_q1 && !u_access.u_regfile.read_tap_q1));
+      end
+    end
+  end
+
+  always_comb begin
+    if (started_q && entry_valid_q) begin
+      assert (u_access.u_snapshot.u_active_ram.g_array.storage_q[watched] == entry_value_q);
+    end
+    if (started_q && core_rst_n) begin
+      if (watched_read_q[0]) begin
+        assert (u_access.u_snapshot.prefetch_valid_q1);
+        assert ({u_access.u_snapshot.prefetch_partition_q1,
+                 u_access.u_snapshot.prefetch_entry_q1} == watched);
+        if (read_running_q[0]) begin
+          assert (u_access.u_snapshot.active_read_data == entry_value_q);
+        end
+      end
+      if (read_running_q[0] || read_running_q[1]) begin
+        assert (entry_valid_q);
+      end
+    end
+  end
+
+  // The configuration a snapshot copies holds still until it ends
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      busy_q <= 1'b0;
+      cfg_seen_q <= '0;
+      crc_seen_q <= '0;
+      cfg_captured_q <= '0;
+    end else begin
+      busy_q <= u_access.snap_busy;
+      cfg_seen_q <= u_access.cfg_run[u_access.snap_partition];
+      crc_seen_q <= u_access.cfg_expected_crc[u_access.snap_partition];
+      if (capture) begin
+        cfg_captured_q <= CFG_PADDED_W'(u_access.cfg_run[u_access.snap_partition]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (started_q && core_rst_n && busy_q && u_access.snap_busy && !capture) begin
+      assert (u_access.cfg_run[u_access.snap_partition] == cfg_seen_q);
+      assert (u_access.cfg_expected_crc[u_access.snap_partition] == crc_seen_q);
+    end
+  end
+
+  // See a snapshot copy an entry that a table write committed before it
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      table_written_q <= 1'b0;
+    end else if (u_access.u_regfile.table_enable && u_access.u_regfile.table_write &&
+                 (u_access.u_regfile.table_addr == watched)) begin
+      table_written_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (started_q && core_rst_n) begin
+      cover (table_written_q && watched_capture_q && u_access.u_snapshot.active_write &&
+             (u_access.u_snapshot.active_addr == watched));
+      cover (u_access.snap_busy && PSEL && PENABLE && PADDR[15] && !PREADY);
+    end
+  end
+
+endmodule
