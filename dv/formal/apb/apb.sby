@@ -7,12 +7,13 @@ prove: mode prove
 prove: depth 6
 cover: mode cover
 cover: depth 30
+vcd off
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -U SYNTHESIS -f rtl/blh_lbist_small.f blh_apb_formal.sv --top blh_apb_formal
+read_slang -U SYNTHESIS -f rtl/blh_lbist_large.f blh_apb_formal.sv --top blh_apb_formal
 prep -top blh_apb_formal
 
 [files]

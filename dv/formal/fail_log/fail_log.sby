@@ -7,6 +7,7 @@ prove: mode prove
 prove: depth 4
 cover: mode cover
 cover: depth 40
+vcd off
 
 [engines]
 smtbmc bitwuzla

@@ -7,6 +7,7 @@ prove: mode prove
 prove: depth 6
 cover: mode cover
 cover: depth 30
+vcd off
 
 [engines]
 smtbmc bitwuzla
