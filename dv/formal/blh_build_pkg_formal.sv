@@ -1,0 +1,12 @@
+// Formal build parameters
+
+package blh_build_pkg;
+
+  localparam int unsigned NUM_PARTITIONS = 2;
+  localparam int unsigned NUM_CHAINS = 32;
+  localparam int unsigned MAX_CHAIN_LEN = 4;
+  localparam int unsigned NUM_DOMAINS = 2;
+  localparam int unsigned NUM_CHANNELS = 8;
+  localparam int unsigned FABRIC_STAGES = 1;
+
+endpackage
