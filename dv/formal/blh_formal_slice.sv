@@ -7,9 +7,10 @@ module blh_formal_slice
     parameter int unsigned PARTITION = 0
 ) (
     input  logic                              clk,
-    input  logic                              rst_n,
     input  logic                              por_n,
-    input  logic                              guard_freeze,
+    input  logic                              rst_n,
+    output logic                              core_rst_n,
+    output logic                              guard_freeze,
     input  logic                              phase_ref,
     input  blh_snap_word_t                    fabric_slice_snap_word,
     input  blh_glb_cfg_t                      fabric_slice_glb_cfg,
@@ -27,12 +28,21 @@ module blh_formal_slice
     input  logic                              part_quiesce_ack
 );
 
+  // Warm reset sequence as in the top level
+  blh_reset_ctrl reset_ctrl (
+      .clk         (clk),
+      .por_n       (por_n),
+      .rst_n       (rst_n),
+      .guard_freeze(guard_freeze),
+      .core_rst_n  (core_rst_n)
+  );
+
   // Only instance of the slice in the proofs
   blh_slice #(
       .PARTITION(PARTITION)
   ) slice (
       .clk                   (clk),
-      .rst_n                 (rst_n),
+      .rst_n                 (core_rst_n),
       .por_n                 (por_n),
       .guard_freeze          (guard_freeze),
       .phase_ref             (phase_ref),

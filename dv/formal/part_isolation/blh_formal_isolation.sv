@@ -45,21 +45,13 @@ module blh_formal_isolation
     end
   end
 
-  // Warm reset sequence as in the top level
-  blh_reset_ctrl reset_ctrl (
-      .clk         (clk),
-      .por_n       (por_n),
-      .rst_n       (rst_n),
-      .guard_freeze(guard_freeze),
-      .core_rst_n  (core_rst_n)
-  );
-
   blh_formal_slice #(
       .PARTITION(PARTITION)
   ) dut (
       .clk                   (clk),
-      .rst_n                 (core_rst_n),
       .por_n                 (por_n),
+      .rst_n                 (rst_n),
+      .core_rst_n            (core_rst_n),
       .guard_freeze          (guard_freeze),
       .phase_ref             (phase_ref),
       .fabric_slice_snap_word(snap_word),

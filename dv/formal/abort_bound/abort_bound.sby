@@ -1,0 +1,26 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+cover: mode cover
+cover: depth 40
+multiclock off
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang --top blh_formal_abort_bound blh_build_pkg_formal.sv blh_pkg.sv blh_sync.sv blh_reset_ctrl.sv blh_part_guard.sv blh_part_seq.sv blh_formal_abort_bound.sv
+prep -top blh_formal_abort_bound
+
+[files]
+dv/formal/blh_build_pkg_formal.sv
+rtl/blh_pkg.sv
+rtl/common/blh_sync.sv
+rtl/common/blh_reset_ctrl.sv
+rtl/slice/blh_part_guard.sv
+rtl/slice/blh_part_seq.sv
+dv/formal/abort_bound/blh_formal_abort_bound.sv

@@ -1,0 +1,236 @@
+// Abort bound proof on the partition sequencer
+
+module blh_formal_abort_bound
+  import blh_build_pkg::*;
+  import blh_pkg::*;
+(
+    input logic                              clk,
+    input logic                              por_n,
+    input logic                              rst_n,
+    input blh_glb_cfg_t                      glb_cfg,
+    input blh_run_cfg_t                      run_cfg,
+    input blh_slice_ctrl_t                   ctrl,
+    input logic                              part_reset_done,
+    input logic                              part_quiesce_ack,
+    input logic                              engine_idle,
+    input blh_slice_done_t                   engine_done,
+    input logic                              engine_scan_en,
+    input logic            [     NUM_TP-1:0] engine_tp_en,
+    input logic            [NUM_DOMAINS-1:0] engine_cg_en
+);
+
+  // Slice share of the 64-cycle bound, the rest being the scheduler and fabric
+  localparam int unsigned ABORT_BOUND = 64 - 3 - 2 * FABRIC_STAGES;
+  localparam int unsigned ENGINE_STOP = 8;
+  localparam int unsigned TIMEOUT_LIMIT = 5;
+  localparam int unsigned COUNT_W = 8;
+
+  // Sequencer state codes as numbered in blh_part_seq
+  localparam logic [3:0] SEQ_QUIESCE_LOW = 4'd2;
+  localparam logic [3:0] SEQ_QUIESCE = 4'd3;
+  localparam logic [3:0] SEQ_CLAMP = 4'd4;
+  localparam logic [3:0] SEQ_SCAN_ENTRY = 4'd5;
+  localparam logic [3:0] SEQ_TEST = 4'd6;
+  localparam logic [3:0] SEQ_EXIT = 4'd7;
+  localparam logic [3:0] SEQ_RESET_RAISE = 4'd8;
+  localparam logic [3:0] SEQ_RESET_HIGH = 4'd9;
+  localparam logic [3:0] SEQ_RECOVERY = 4'd14;
+
+  logic core_rst_n;
+  logic guard_freeze;
+  logic phase_ref;
+  blh_guard_state_t guard_seq_state;
+  blh_part_ctrl_t seq_guard_ctrl;
+  blh_guard_flags_t seq_guard_flags;
+  blh_seq_status_t seq_status;
+  blh_part_ctrl_t part_ctrl;
+  blh_part_ctrl_t scan_seq_ctrl;
+  logic seq_scan_start;
+  logic seq_scan_abort;
+  logic init_q = 1'b1;
+  logic [1:0] phase_q;
+  logic [TIMEOUT_W-1:0] quiesce_timeout;
+  logic [TIMEOUT_W-1:0] reset_timeout;
+  logic reset_req_q;
+  logic reset_done_q;
+  logic [COUNT_W-1:0] stop_count_q;
+  logic [3:0] seq_state;
+  logic abort_window;
+  logic abort_target;
+  logic abort_pending_q;
+  logic [COUNT_W-1:0] abort_count_q;
+  logic [3:0] abort_state_q;
+  logic freeze_q;
+  logic thaw;
+  logic thaw_count_q;
+
+  // Start from a power-on reset
+  always_ff @(posedge clk) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (por_n == !init_q);
+  end
+
+  // Give phase_ref one cycle in every four, from any starting phase
+  always_ff @(posedge clk) begin
+    phase_q <= phase_q + 2'd1;
+  end
+
+  assign phase_ref = (phase_q == 2'd0);
+
+  // Hold the timeouts small and steady. Registers left without a reset
+  // value start anywhere, so each one is a free constant.
+  always_ff @(posedge clk) begin
+    quiesce_timeout <= quiesce_timeout;
+    reset_timeout   <= reset_timeout;
+  end
+
+  always_comb begin
+    assume (quiesce_timeout <= TIMEOUT_W'(TIMEOUT_LIMIT));
+    assume (reset_timeout <= TIMEOUT_W'(TIMEOUT_LIMIT));
+    assume (glb_cfg.quiesce_timeout == quiesce_timeout);
+    assume (glb_cfg.reset_timeout == reset_timeout);
+  end
+
+  // Sequencer, guard and warm reset wired as in the slice
+  blh_reset_ctrl reset_ctrl (
+      .clk         (clk),
+      .por_n       (por_n),
+      .rst_n       (rst_n),
+      .guard_freeze(guard_freeze),
+      .core_rst_n  (core_rst_n)
+  );
+
+  assign scan_seq_ctrl = '{
+          scan_en: engine_scan_en,
+          tp_en: engine_tp_en,
+          cg_en: engine_cg_en,
+          clamp: 1'b1,
+          reset_req: 1'b0,
+          quiesce_req: 1'b1
+      };
+
+  blh_part_seq part_seq (
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .guard_freeze    (guard_freeze),
+      .phase_ref       (phase_ref),
+      .glb_cfg         (glb_cfg),
+      .run_cfg         (run_cfg),
+      .ctrl            (ctrl),
+      .part_reset_done (part_reset_done),
+      .part_quiesce_ack(part_quiesce_ack),
+      .guard_seq_state (guard_seq_state),
+      .seq_scan_start  (seq_scan_start),
+      .seq_scan_abort  (seq_scan_abort),
+      .scan_seq_idle   (engine_idle),
+      .scan_seq_done   (engine_done),
+      .scan_seq_ctrl   (scan_seq_ctrl),
+      .seq_guard_ctrl  (seq_guard_ctrl),
+      .seq_guard_flags (seq_guard_flags),
+      .seq_status      (seq_status)
+  );
+
+  blh_part_guard part_guard (
+      .clk            (clk),
+      .por_n          (por_n),
+      .guard_freeze   (guard_freeze),
+      .seq_guard_ctrl (seq_guard_ctrl),
+      .seq_guard_flags(seq_guard_flags),
+      .part_ctrl      (part_ctrl),
+      .guard_seq_state(guard_seq_state)
+  );
+
+  assign seq_state = part_seq.state_q;
+
+  // Let the partition answer reset_req as a four-phase handshake: reset_done
+  // rises only after reset_req was seen high and falls only after it was
+  // seen low
+  always_ff @(posedge clk) begin
+    reset_req_q  <= part_ctrl.reset_req;
+    reset_done_q <= part_reset_done;
+  end
+
+  always_comb begin
+    if (!init_q && part_reset_done != reset_done_q) begin
+      assume (part_reset_done == reset_req_q);
+    end
+  end
+
+  // Let the engine stop as the slice proof shows: idle once the abort has
+  // reached it for ENGINE_STOP cycles
+  always_ff @(posedge clk) begin
+    if (init_q || !core_rst_n || !seq_scan_abort) begin
+      stop_count_q <= '0;
+    end else if (stop_count_q != '1) begin
+      stop_count_q <= stop_count_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (!init_q && core_rst_n && seq_scan_abort && stop_count_q >= COUNT_W'(ENGINE_STOP)) begin
+      assume (engine_idle);
+    end
+  end
+
+  // Abort of a run from the quiesce request until reset_done rises
+  assign abort_window = (seq_state == SEQ_QUIESCE_LOW) || (seq_state == SEQ_QUIESCE)
+      || (seq_state == SEQ_CLAMP) || (seq_state == SEQ_SCAN_ENTRY) || (seq_state == SEQ_TEST)
+      || (seq_state == SEQ_EXIT) || (seq_state == SEQ_RESET_RAISE)
+      || (seq_state == SEQ_RESET_HIGH) || (seq_state == SEQ_RECOVERY && part_ctrl.clamp);
+
+  // Met once the port shows clamp and reset, or the withdrawn quiesce_req of
+  // a partition that never left mission mode. A reset timeout ends the wait
+  // held and faulted instead.
+  assign abort_target = (part_ctrl.clamp && part_ctrl.reset_req && !part_ctrl.scan_en
+      && part_ctrl.tp_en == '0) || (!part_ctrl.quiesce_req && !part_ctrl.clamp
+      && !seq_guard_flags.out_of_service) || guard_seq_state.flags.faulted;
+
+  // Count from the abort. A warm reset ends the count, and the recovery
+  // after it is held to the same bound from the cycle the guard thaws.
+  assign thaw = freeze_q && !guard_freeze && part_ctrl.clamp && !part_ctrl.reset_req;
+
+  always_ff @(posedge clk) begin
+    if (init_q) begin
+      abort_pending_q <= 1'b0;
+      abort_count_q <= '0;
+      abort_state_q <= '0;
+      thaw_count_q <= 1'b0;
+      freeze_q <= 1'b0;
+    end else begin
+      freeze_q <= guard_freeze;
+      if (abort_pending_q) begin
+        if (abort_target || guard_freeze) begin
+          abort_pending_q <= 1'b0;
+        end else begin
+          abort_count_q <= abort_count_q + 1'b1;
+        end
+      end else if (!guard_freeze && !abort_target
+          && (thaw || (ctrl.abort_run && abort_window))) begin
+        abort_pending_q <= 1'b1;
+        abort_count_q <= COUNT_W'(1);
+        abort_state_q <= seq_state;
+        thaw_count_q <= thaw;
+      end
+    end
+  end
+
+  always_comb begin
+    if (!init_q && abort_pending_q) begin
+      assert (abort_count_q <= COUNT_W'(ABORT_BOUND));
+    end
+  end
+
+  // Show aborts before the acknowledge, in test and after a warm reset
+  always_comb begin
+    if (!init_q) begin
+      cover (abort_pending_q && !thaw_count_q && abort_state_q == SEQ_QUIESCE
+             && !part_ctrl.quiesce_req);
+      cover (abort_pending_q && !thaw_count_q && abort_state_q == SEQ_TEST && abort_target);
+      cover (abort_pending_q && thaw_count_q && abort_target);
+    end
+  end
+
+endmodule

@@ -1,0 +1,261 @@
+// Abort and timeout proof on the slice
+
+module blh_formal_abort_slice
+  import blh_build_pkg::*;
+  import blh_pkg::*;
+(
+    input logic                             clk,
+    input logic                             por_n,
+    input logic                             rst_n,
+    input blh_snap_word_t                   snap_word,
+    input blh_glb_cfg_t                     glb_cfg,
+    input blh_slice_down_t                  slice_down,
+    input logic            [NUM_CHAINS-1:0] part_scan_out,
+    input logic                             part_reset_done,
+    input logic                             part_quiesce_ack
+);
+
+  localparam int unsigned ENGINE_STOP = 8;
+  localparam int unsigned TIMEOUT_LIMIT = 5;
+  localparam int unsigned REFERENCE_WAIT = 4;
+  localparam int unsigned COUNT_W = 8;
+
+  // Sequencer state codes as numbered in blh_part_seq
+  localparam logic [3:0] SEQ_START = 4'd0;
+  localparam logic [3:0] SEQ_IDLE = 4'd1;
+  localparam logic [3:0] SEQ_QUIESCE_LOW = 4'd2;
+  localparam logic [3:0] SEQ_QUIESCE = 4'd3;
+  localparam logic [3:0] SEQ_CLAMP = 4'd4;
+  localparam logic [3:0] SEQ_TEST = 4'd6;
+  localparam logic [3:0] SEQ_EXIT = 4'd7;
+  localparam logic [3:0] SEQ_RESET_RAISE = 4'd8;
+  localparam logic [3:0] SEQ_RESET_HIGH = 4'd9;
+  localparam logic [3:0] SEQ_RESET_LOW = 4'd10;
+  localparam logic [3:0] SEQ_RELEASE = 4'd12;
+  localparam logic [3:0] SEQ_DONE = 4'd13;
+  localparam logic [3:0] SEQ_RECOVERY = 4'd14;
+  localparam logic [3:0] SEQ_FAULTED = 4'd15;
+
+  // Clock controller capture state as numbered in blh_clk_ctrl
+  localparam logic [2:0] CLK_CAPTURE = 3'd4;
+
+  logic core_rst_n;
+  logic guard_freeze;
+  logic phase_ref;
+  blh_slice_up_t slice_up;
+  logic [NUM_CHAINS-1:0] part_scan_in;
+  logic part_scan_en;
+  logic [NUM_TP-1:0] part_tp_en;
+  logic [NUM_DOMAINS-1:0] part_cg_en;
+  logic part_clamp;
+  logic part_reset_req;
+  logic part_quiesce_req;
+  logic init_q = 1'b1;
+  logic [1:0] phase_q;
+  logic [TIMEOUT_W-1:0] quiesce_timeout;
+  logic [TIMEOUT_W-1:0] reset_timeout;
+  logic reset_req_q;
+  logic reset_done_q;
+  logic [3:0] seq_state;
+  logic [3:0] seq_state_q;
+  logic seq_scan_abort;
+  logic scan_seq_idle;
+  logic [COUNT_W-1:0] stop_count_q;
+  logic wait_restart;
+  logic busy_state;
+  logic [COUNT_W-1:0] stay;
+  logic [COUNT_W-1:0] stay_q;
+  logic [COUNT_W-1:0] stay_limit;
+  logic run_end;
+  logic done_due_q;
+  logic launch_issued_q;
+  logic abort_in_capture_q;
+
+  // Start from a power-on reset
+  always_ff @(posedge clk) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (por_n == !init_q);
+  end
+
+  // Give phase_ref one cycle in every four, from any starting phase
+  always_ff @(posedge clk) begin
+    phase_q <= phase_q + 2'd1;
+  end
+
+  assign phase_ref = (phase_q == 2'd0);
+
+  // Hold the timeouts small and steady. Registers left without a reset
+  // value start anywhere, so each one is a free constant.
+  always_ff @(posedge clk) begin
+    quiesce_timeout <= quiesce_timeout;
+    reset_timeout   <= reset_timeout;
+  end
+
+  always_comb begin
+    assume (quiesce_timeout <= TIMEOUT_W'(TIMEOUT_LIMIT));
+    assume (reset_timeout <= TIMEOUT_W'(TIMEOUT_LIMIT));
+    assume (glb_cfg.quiesce_timeout == quiesce_timeout);
+    assume (glb_cfg.reset_timeout == reset_timeout);
+  end
+
+  blh_formal_slice dut (
+      .clk                   (clk),
+      .por_n                 (por_n),
+      .rst_n                 (rst_n),
+      .core_rst_n            (core_rst_n),
+      .guard_freeze          (guard_freeze),
+      .phase_ref             (phase_ref),
+      .fabric_slice_snap_word(snap_word),
+      .fabric_slice_glb_cfg  (glb_cfg),
+      .fabric_slice_down     (slice_down),
+      .slice_fabric_up       (slice_up),
+      .part_scan_in          (part_scan_in),
+      .part_scan_out         (part_scan_out),
+      .part_scan_en          (part_scan_en),
+      .part_tp_en            (part_tp_en),
+      .part_cg_en            (part_cg_en),
+      .part_clamp            (part_clamp),
+      .part_reset_req        (part_reset_req),
+      .part_reset_done       (part_reset_done),
+      .part_quiesce_req      (part_quiesce_req),
+      .part_quiesce_ack      (part_quiesce_ack)
+  );
+
+  assign seq_state = dut.slice.part_seq.state_q;
+  assign seq_scan_abort = dut.slice.seq_scan_abort;
+  assign scan_seq_idle = dut.slice.scan_seq_idle;
+
+  // Let the partition answer reset_req as a four-phase handshake: reset_done
+  // rises only after reset_req was seen high and falls only after it was
+  // seen low
+  always_ff @(posedge clk) begin
+    reset_req_q  <= part_reset_req;
+    reset_done_q <= part_reset_done;
+  end
+
+  always_comb begin
+    if (!init_q && part_reset_done != reset_done_q) begin
+      assume (part_reset_done == reset_req_q);
+    end
+  end
+
+  // Stop the engine within ENGINE_STOP cycles of the abort reaching it
+  always_ff @(posedge clk) begin
+    if (init_q || !core_rst_n || !seq_scan_abort) begin
+      stop_count_q <= '0;
+    end else if (stop_count_q != '1) begin
+      stop_count_q <= stop_count_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (!init_q && core_rst_n && seq_scan_abort && stop_count_q >= COUNT_W'(ENGINE_STOP)) begin
+      assert (scan_seq_idle);
+    end
+  end
+
+  // Count the cycles spent in one sequencer state. The reset wait runs on
+  // from the raise into the high state, as the sequencer counts it.
+  always_ff @(posedge clk) begin
+    seq_state_q <= seq_state;
+  end
+
+  assign wait_restart = (seq_state != seq_state_q)
+      && !(seq_state_q == SEQ_RESET_RAISE && seq_state == SEQ_RESET_HIGH);
+
+  always_comb begin
+    if (init_q || !core_rst_n) begin
+      stay = '0;
+    end else if (wait_restart) begin
+      stay = COUNT_W'(1);
+    end else if (guard_freeze || stay_q == '1) begin
+      stay = stay_q;
+    end else begin
+      stay = stay_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stay_q <= stay;
+  end
+
+  // Every wait ends by its timeout. A clock change adds up to one reference
+  // period and the scan-enable settle less than that.
+  always_comb begin
+    case (seq_state)
+      SEQ_QUIESCE_LOW, SEQ_QUIESCE, SEQ_RELEASE: begin
+        stay_limit = COUNT_W'(quiesce_timeout) + 1'b1;
+      end
+      SEQ_EXIT, SEQ_RESET_RAISE, SEQ_RESET_HIGH, SEQ_RESET_LOW: begin
+        stay_limit = COUNT_W'(reset_timeout) + COUNT_W'(REFERENCE_WAIT) + 1'b1;
+      end
+      SEQ_CLAMP, SEQ_RECOVERY: begin
+        stay_limit = COUNT_W'(REFERENCE_WAIT);
+      end
+      default: begin
+        stay_limit = COUNT_W'(1);
+      end
+    endcase
+  end
+
+  assign busy_state = (seq_state != SEQ_IDLE) && (seq_state != SEQ_TEST)
+      && (seq_state != SEQ_FAULTED);
+
+  always_comb begin
+    if (!init_q && core_rst_n && !guard_freeze && busy_state) begin
+      assert (stay <= stay_limit);
+    end
+  end
+
+  // Every run end, a timeout included, reports done in the next cycle so the
+  // scheduler releases its slot
+  assign run_end = (seq_state != seq_state_q) && (seq_state == SEQ_DONE
+      || (seq_state == SEQ_FAULTED && seq_state_q != SEQ_START));
+
+  always_ff @(posedge clk) begin
+    if (init_q || !core_rst_n) begin
+      done_due_q <= 1'b0;
+    end else begin
+      done_due_q <= run_end;
+    end
+  end
+
+  always_comb begin
+    if (!init_q && core_rst_n) begin
+      assert (slice_up.status.done.valid == done_due_q);
+    end
+  end
+
+  // Note an abort in a capture window after its launch pulse was issued and
+  // before its capture pulse
+  always_ff @(posedge clk) begin
+    if (init_q || dut.slice.clk_ctrl.state_q != CLK_CAPTURE) begin
+      launch_issued_q <= 1'b0;
+    end else if (dut.slice.clk_ctrl.capture_pulse != '0) begin
+      launch_issued_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (init_q || !part_quiesce_req) begin
+      abort_in_capture_q <= 1'b0;
+    end else if (slice_down.ctrl.abort_run && seq_state == SEQ_TEST && launch_issued_q
+        && dut.slice.clk_ctrl.state_q == CLK_CAPTURE && dut.slice.clk_ctrl.remain_q != '0) begin
+      abort_in_capture_q <= 1'b1;
+    end
+  end
+
+  // Show an abort between launch and capture, a quiesce timeout and a reset
+  // timeout
+  always_comb begin
+    if (!init_q) begin
+      cover (abort_in_capture_q && part_clamp && part_reset_req);
+      cover (slice_up.status.done.valid && slice_up.status.done.result == RESULT_QUIESCE_TIMEOUT);
+      cover (slice_up.status.done.valid && slice_up.status.done.result == RESULT_RESET_TIMEOUT);
+    end
+  end
+
+endmodule

@@ -1,0 +1,162 @@
+// Return to mission mode proof
+
+module blh_formal_release
+  import blh_build_pkg::*;
+  import blh_pkg::*;
+(
+    input logic                             clk,
+    input logic                             por_n,
+    input logic                             rst_n,
+    input logic                             phase_ref,
+    input blh_snap_word_t                   snap_word,
+    input blh_glb_cfg_t                     glb_cfg,
+    input blh_slice_down_t                  slice_down,
+    input logic            [NUM_CHAINS-1:0] part_scan_out,
+    input logic                             part_reset_done,
+    input logic                             part_quiesce_ack
+);
+
+  typedef enum logic [2:0] {
+    HANDSHAKE_NONE      = 3'd0,
+    HANDSHAKE_REQUESTED = 3'd1,
+    HANDSHAKE_DONE_HIGH = 3'd2,
+    HANDSHAKE_REQ_LOW   = 3'd3,
+    HANDSHAKE_COMPLETE  = 3'd4
+  } handshake_e;
+
+  logic core_rst_n;
+  logic guard_freeze;
+  blh_slice_up_t slice_up;
+  logic [NUM_CHAINS-1:0] part_scan_in;
+  logic part_scan_en;
+  logic [NUM_TP-1:0] part_tp_en;
+  logic [NUM_DOMAINS-1:0] part_cg_en;
+  logic part_clamp;
+  logic part_reset_req;
+  logic part_quiesce_req;
+  logic init_q = 1'b1;
+  handshake_e handshake_q;
+  handshake_e handshake_d;
+  logic clamp_q;
+  logic reset_req_q;
+  logic reset_done_q;
+  logic freeze_q;
+  logic frozen_in_run_q;
+  logic clamp_release;
+
+  // Start from a power-on reset, the only one that may drop the clamp at once
+  always_ff @(posedge clk) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (por_n == !init_q);
+  end
+
+  blh_formal_slice dut (
+      .clk                   (clk),
+      .por_n                 (por_n),
+      .rst_n                 (rst_n),
+      .core_rst_n            (core_rst_n),
+      .guard_freeze          (guard_freeze),
+      .phase_ref             (phase_ref),
+      .fabric_slice_snap_word(snap_word),
+      .fabric_slice_glb_cfg  (glb_cfg),
+      .fabric_slice_down     (slice_down),
+      .slice_fabric_up       (slice_up),
+      .part_scan_in          (part_scan_in),
+      .part_scan_out         (part_scan_out),
+      .part_scan_en          (part_scan_en),
+      .part_tp_en            (part_tp_en),
+      .part_cg_en            (part_cg_en),
+      .part_clamp            (part_clamp),
+      .part_reset_req        (part_reset_req),
+      .part_reset_done       (part_reset_done),
+      .part_quiesce_req      (part_quiesce_req),
+      .part_quiesce_ack      (part_quiesce_ack)
+  );
+
+  // Let the partition answer reset_req as a four-phase handshake: reset_done
+  // rises only after reset_req was seen high and falls only after it was
+  // seen low
+  always_comb begin
+    if (!init_q && part_reset_done != reset_done_q) begin
+      assume (part_reset_done == reset_req_q);
+    end
+  end
+
+  // Follow the reset handshake at the ports since scan_en was last high
+  always_comb begin
+    handshake_d = handshake_q;
+    if (part_scan_en) begin
+      handshake_d = HANDSHAKE_NONE;
+    end else if (part_reset_req && !reset_req_q) begin
+      handshake_d = part_reset_done ? HANDSHAKE_NONE : HANDSHAKE_REQUESTED;
+    end else begin
+      case (handshake_q)
+        HANDSHAKE_REQUESTED: begin
+          if (!part_reset_req) begin
+            handshake_d = HANDSHAKE_NONE;
+          end else if (part_reset_done) begin
+            handshake_d = HANDSHAKE_DONE_HIGH;
+          end
+        end
+        HANDSHAKE_DONE_HIGH: begin
+          if (!part_reset_req) begin
+            handshake_d = part_reset_done ? HANDSHAKE_REQ_LOW : HANDSHAKE_COMPLETE;
+          end
+        end
+        HANDSHAKE_REQ_LOW: begin
+          if (!part_reset_done) begin
+            handshake_d = HANDSHAKE_COMPLETE;
+          end
+        end
+        default: begin
+          handshake_d = handshake_q;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (init_q) begin
+      handshake_q <= HANDSHAKE_NONE;
+      clamp_q <= 1'b0;
+      reset_req_q <= 1'b0;
+      reset_done_q <= part_reset_done;
+      freeze_q <= 1'b0;
+      frozen_in_run_q <= 1'b0;
+    end else begin
+      handshake_q <= handshake_d;
+      clamp_q <= part_clamp;
+      reset_req_q <= part_reset_req;
+      reset_done_q <= part_reset_done;
+      freeze_q <= guard_freeze;
+      if (!part_clamp) begin
+        frozen_in_run_q <= 1'b0;
+      end else if (guard_freeze && part_scan_en) begin
+        frozen_in_run_q <= 1'b1;
+      end
+    end
+  end
+
+  assign clamp_release = clamp_q && !part_clamp;
+
+  // Check every clamp release
+  always_comb begin
+    if (!init_q && clamp_release) begin
+      assert (handshake_q == HANDSHAKE_COMPLETE);
+      assert (!freeze_q);
+    end
+  end
+
+  // Show a release after a plain run and after a warm reset in mid-shift
+  always_comb begin
+    if (!init_q) begin
+      cover (clamp_release && !frozen_in_run_q);
+      cover (guard_freeze && part_scan_en);
+      cover (clamp_release && frozen_in_run_q);
+    end
+  end
+
+endmodule

@@ -1,0 +1,36 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 1
+cover: mode cover
+cover: depth 40
+multiclock off
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read_slang --top blh_formal_release blh_build_pkg_formal.sv blh_pkg.sv blh_sync.sv blh_fifo.sv blh_reset_ctrl.sv blh_part_guard.sv blh_part_seq.sv blh_prpg.sv blh_decomp.sv blh_compactor.sv blh_misr.sv blh_clk_ctrl.sv blh_pat_seq.sv blh_slice.sv blh_formal_slice.sv blh_formal_release.sv
+prep -top blh_formal_release
+
+[files]
+dv/formal/blh_build_pkg_formal.sv
+rtl/blh_pkg.sv
+rtl/common/blh_sync.sv
+rtl/common/blh_fifo.sv
+rtl/common/blh_reset_ctrl.sv
+rtl/slice/blh_part_guard.sv
+rtl/slice/blh_part_seq.sv
+rtl/slice/blh_prpg.sv
+rtl/slice/blh_decomp.sv
+rtl/slice/blh_compactor.sv
+rtl/slice/blh_misr.sv
+rtl/slice/blh_clk_ctrl.sv
+rtl/slice/blh_pat_seq.sv
+rtl/slice/blh_slice.sv
+dv/formal/blh_formal_slice.sv
+dv/formal/part_release/blh_formal_release.sv
