@@ -6,24 +6,49 @@ module blh_part_seq_chk
     // Cycles the sequencer may take from the abort at its own input
     parameter int unsigned ABORT_BOUND = 64 - 3 - 2 * blh_build_pkg::FABRIC_STAGES
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             guard_freeze,
-    input logic             phase_ref,
-    input blh_guard_state_t guard_seq_state,
-    input logic             part_quiesce_ack,
-    input logic             part_reset_done,
-    input logic             abort_run,
-    input logic             abort_window,
-    input logic             exit_blocked,
-    input logic             cg_from_sequencer,
-    input blh_run_cfg_t     run_cfg,
-    input logic             recovering,
-    input logic             scan_entry,
-    input logic             in_test
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             guard_freeze,
+    input logic                             phase_ref,
+    input blh_guard_state_t                 guard_seq_state,
+    input logic                             part_quiesce_ack,
+    input logic                             part_reset_done,
+    input logic                             abort_run,
+    input logic                             abort_window,
+    input logic                             exit_blocked,
+    input logic                             cg_from_sequencer,
+    input blh_run_cfg_t                     run_cfg,
+    input logic                             recovering,
+    input logic                             scan_entry,
+    input logic                             in_test,
+    input logic             [TIMEOUT_W-1:0] quiesce_timeout,
+    input logic             [TIMEOUT_W-1:0] reset_timeout,
+    input logic                             start_taken,
+    input logic             [          3:0] state_code,
+    input logic                             at_start,
+    input logic                             at_done,
+    input logic                             at_faulted,
+    input logic                             quiesce_phase,
+    input logic                             quiesce_wait,
+    input logic                             reset_wait,
+    input logic                             reset_raise,
+    input logic                             reset_high,
+    input logic                             reference_wait,
+    input logic                             open_wait,
+    input logic                             done_valid
 );
 
   localparam int unsigned COUNT_W = 8;
+  localparam int unsigned REFERENCE_WAIT = 4;
+
+  typedef enum logic [2:0] {
+    HANDSHAKE_UNKNOWN   = 3'd0,
+    HANDSHAKE_NONE      = 3'd1,
+    HANDSHAKE_REQUESTED = 3'd2,
+    HANDSHAKE_DONE_HIGH = 3'd3,
+    HANDSHAKE_REQ_LOW   = 3'd4,
+    HANDSHAKE_COMPLETE  = 3'd5
+  } handshake_e;
 
   blh_part_ctrl_t port;
   blh_guard_flags_t flags;
@@ -47,6 +72,28 @@ module blh_part_seq_chk
   logic [NUM_DOMAINS-1:0] edge_now;
   logic entry_pending_q;
   logic pulse_now;
+  logic run_open_q;
+  handshake_e handshake_q;
+  handshake_e handshake_d;
+  logic reset_req_q;
+  logic reset_done_q;
+  logic clamp_q;
+  logic freeze_q;
+  logic clamp_release;
+  logic withdraw_counting_q;
+  logic [COUNT_W-1:0] withdraw_count_q;
+  logic withdraw_target;
+  logic [3:0] state_code_q;
+  logic at_start_q;
+  logic stay_restart;
+  logic [COUNT_W-1:0] stay_q;
+  logic [TIMEOUT_W-1:0] stay_timeout;
+  logic [TIMEOUT_W-1:0] timeout_max_q;
+  logic [TIMEOUT_W-1:0] timeout_max;
+  logic [TIMEOUT_W:0] stay_limit;
+  logic reset_raise_q;
+  logic run_end;
+  logic run_end_q;
 
   // Sample the reset through a net of its own, so lint does not take the
   // checker for a synchronous user of the block's asynchronous reset.
@@ -216,6 +263,172 @@ module blh_part_seq_chk
   first_shift_sees_scan_en :
   assert property (entry_pending_q && pulse_now |-> cell_scan_en);
 
+  // A partition leaves mission values only in a run that a start began
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_open_q <= 1'b0;
+    end else if (start_taken) begin
+      run_open_q <= 1'b1;
+    end else if (at_done) begin
+      run_open_q <= 1'b0;
+    end
+  end
+
+  quiesce_rises_in_run :
+  assert property ($rose(port.quiesce_req) |-> run_open_q);
+
+  out_of_service_in_run :
+  assert property ($rose(flags.out_of_service) |-> run_open_q);
+
+  // Follow the reset handshake at the port since scan_en was last high. A
+  // warm reset or a partition that breaks the four-phase order leaves it
+  // unknown until scan_en or reset_req next rises. The last reset_req resets
+  // high, so a request held through a warm reset is not taken as a new one.
+  always_comb begin
+    handshake_d = handshake_q;
+    if (port.scan_en) begin
+      handshake_d = HANDSHAKE_NONE;
+    end else if (port.reset_req && !reset_req_q) begin
+      handshake_d = part_reset_done ? HANDSHAKE_NONE : HANDSHAKE_REQUESTED;
+    end else if (part_reset_done != reset_done_q && part_reset_done != reset_req_q) begin
+      handshake_d = HANDSHAKE_UNKNOWN;
+    end else begin
+      case (handshake_q)
+        HANDSHAKE_REQUESTED: begin
+          if (!port.reset_req) begin
+            handshake_d = HANDSHAKE_NONE;
+          end else if (part_reset_done) begin
+            handshake_d = HANDSHAKE_DONE_HIGH;
+          end
+        end
+        HANDSHAKE_DONE_HIGH: begin
+          if (!port.reset_req) begin
+            handshake_d = part_reset_done ? HANDSHAKE_REQ_LOW : HANDSHAKE_COMPLETE;
+          end
+        end
+        HANDSHAKE_REQ_LOW: begin
+          if (!part_reset_done) begin
+            handshake_d = HANDSHAKE_COMPLETE;
+          end
+        end
+        default: begin
+          handshake_d = handshake_q;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handshake_q <= HANDSHAKE_UNKNOWN;
+      reset_req_q <= 1'b1;
+      reset_done_q <= 1'b0;
+      clamp_q <= 1'b0;
+      freeze_q <= 1'b0;
+    end else begin
+      handshake_q <= handshake_d;
+      reset_req_q <= port.reset_req;
+      reset_done_q <= part_reset_done;
+      clamp_q <= port.clamp;
+      freeze_q <= guard_freeze;
+    end
+  end
+
+  assign clamp_release = clamp_q && !port.clamp;
+
+  clamp_release_after_reset :
+  assert property (clamp_release && handshake_q != HANDSHAKE_UNKNOWN
+                   |-> handshake_q == HANDSHAKE_COMPLETE);
+
+  clamp_release_unfrozen :
+  assert property (clamp_release |-> !freeze_q);
+
+  // Count from an abort before the acknowledge until quiesce_req is
+  // withdrawn, or until clamp and reset when the acknowledge won
+  assign withdraw_target = (!port.quiesce_req && !flags.out_of_service) || abort_target ||
+      flags.faulted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      withdraw_counting_q <= 1'b0;
+      withdraw_count_q <= '0;
+    end else if (withdraw_counting_q) begin
+      if (withdraw_target || guard_freeze) begin
+        withdraw_counting_q <= 1'b0;
+      end else if (withdraw_count_q != '1) begin
+        withdraw_count_q <= withdraw_count_q + 1'b1;
+      end
+    end else if (abort_run && quiesce_phase && !withdraw_target && !guard_freeze) begin
+      withdraw_counting_q <= 1'b1;
+      withdraw_count_q <= COUNT_W'(1);
+    end
+  end
+
+  abort_withdraws_quiesce :
+  assert property (withdraw_counting_q |-> int'(withdraw_count_q) <= int'(ABORT_BOUND));
+
+  // Count the cycles in one sequencer state, the reset wait running on from
+  // the raise into the high state. A timeout rewritten during a wait counts
+  // at the largest value it had.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_code_q <= '0;
+      at_start_q <= 1'b0;
+      reset_raise_q <= 1'b0;
+    end else begin
+      state_code_q <= state_code;
+      at_start_q <= at_start;
+      reset_raise_q <= reset_raise;
+    end
+  end
+
+  assign stay_restart = (state_code != state_code_q) && !(reset_raise_q && reset_high);
+  assign stay_timeout = quiesce_wait ? quiesce_timeout : reset_timeout;
+  assign timeout_max = (stay_restart || stay_timeout > timeout_max_q) ? stay_timeout
+      : timeout_max_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stay_q <= '0;
+      timeout_max_q <= '0;
+    end else if (!guard_freeze) begin
+      stay_q <= stay_restart ? COUNT_W'(1) : (stay_q == '1) ? stay_q : stay_q + 1'b1;
+      timeout_max_q <= timeout_max;
+    end
+  end
+
+  // Every wait ends by its timeout. A clock change adds up to one reference
+  // period, and the scan-enable settle takes less than that.
+  always_comb begin
+    if (quiesce_wait) begin
+      stay_limit = {1'b0, timeout_max} + 1'b1;
+    end else if (reset_wait) begin
+      stay_limit = {1'b0, timeout_max} + (TIMEOUT_W + 1)'(REFERENCE_WAIT + 1);
+    end else if (reference_wait) begin
+      stay_limit = (TIMEOUT_W + 1)'(REFERENCE_WAIT);
+    end else begin
+      stay_limit = (TIMEOUT_W + 1)'(1);
+    end
+  end
+
+  wait_within_timeout :
+  assert property (!guard_freeze && !open_wait && !stay_restart && stay_q != '1
+                   |-> int'(stay_q) < int'(stay_limit));
+
+  // Every run end, a timeout included, reports done in the next cycle
+  assign run_end = (state_code != state_code_q) && (at_done || (at_faulted && !at_start_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_end_q <= 1'b0;
+    end else begin
+      run_end_q <= run_end;
+    end
+  end
+
+  run_end_reported :
+  assert property (done_valid == run_end_q);
+
   // Sequences worth seeing
   abort_counted :
   cover property (abort_counting_q && abort_target);
@@ -225,6 +438,12 @@ module blh_part_seq_chk
 
   clocks_restored_with_reset :
   cover property (cg_moved && port.cg_en == '1 && port.reset_req);
+
+  quiesce_withdrawn_on_abort :
+  cover property (withdraw_counting_q && withdraw_target && !flags.out_of_service);
+
+  clamp_released_after_handshake :
+  cover property (clamp_release && handshake_q == HANDSHAKE_COMPLETE);
 
   deepest_pipeline_reset :
   cover property ($rose(port.reset_req) && settle_depth == SE_DEPTH_W'(SE_DEPTH_MAX));
@@ -248,5 +467,22 @@ bind blh_part_seq blh_part_seq_chk part_seq_chk (
     .run_cfg(run_cfg),
     .recovering(recovering_q),
     .scan_entry(state_q == SEQ_SCAN_ENTRY),
-    .in_test(state_q == SEQ_TEST)
+    .in_test(state_q == SEQ_TEST),
+    .quiesce_timeout(glb_cfg.quiesce_timeout),
+    .reset_timeout(glb_cfg.reset_timeout),
+    .start_taken((state_q == SEQ_IDLE) && ctrl.start),
+    .state_code(state_q),
+    .at_start(state_q == SEQ_START),
+    .at_done(state_q == SEQ_DONE),
+    .at_faulted(state_q == SEQ_FAULTED),
+    .quiesce_phase((state_q == SEQ_QUIESCE_LOW) || (state_q == SEQ_QUIESCE)),
+    .quiesce_wait((state_q == SEQ_QUIESCE_LOW) || (state_q == SEQ_QUIESCE) ||
+                  (state_q == SEQ_RELEASE)),
+    .reset_wait((state_q == SEQ_EXIT) || (state_q == SEQ_RESET_RAISE) ||
+                (state_q == SEQ_RESET_HIGH) || (state_q == SEQ_RESET_LOW)),
+    .reset_raise(state_q == SEQ_RESET_RAISE),
+    .reset_high(state_q == SEQ_RESET_HIGH),
+    .reference_wait((state_q == SEQ_CLAMP) || (state_q == SEQ_RECOVERY)),
+    .open_wait((state_q == SEQ_IDLE) || (state_q == SEQ_TEST) || (state_q == SEQ_FAULTED)),
+    .done_valid(seq_status.done.valid)
 );

@@ -36,6 +36,8 @@ module blh_slice_chk
 );
 
   localparam int unsigned SAMPLE_W = LEN_W + 1;
+  localparam int unsigned ENGINE_STOP = 8;
+  localparam int unsigned STOP_COUNT_W = 4;
 
   logic reset_active;
   logic [1:0] phase_q;
@@ -49,6 +51,7 @@ module blh_slice_chk
   logic prefetch_outstanding_q;
   logic [$clog2(ATE_FIFO_DEPTH+1)-1:0] in_credits_q;
   logic [$clog2(ATE_FIFO_DEPTH+1)-1:0] out_credits_q;
+  logic [STOP_COUNT_W-1:0] stop_count_q;
 
   // Sample the reset through a net of its own, so lint does not take the
   // checker for a synchronous user of the block's asynchronous reset.
@@ -167,6 +170,22 @@ module blh_slice_chk
         part_cg_en[domain]
     ) && !edge_last_q[domain]);
   end
+
+  // Count the cycles the sequencer has held the engine's abort
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_count_q <= '0;
+    end else if (!seq_scan_abort) begin
+      stop_count_q <= '0;
+    end else if (stop_count_q != '1) begin
+      stop_count_q <= stop_count_q + 1'b1;
+    end
+  end
+
+  // An aborted engine closes every enable window within ENGINE_STOP cycles
+  abort_engine_quiet :
+  assert property (seq_scan_abort && int'(stop_count_q) >= int'(ENGINE_STOP)
+                   |-> clk_seq_cg_en == '0);
 
   // No pulse and no scan enable from the engine while unclamped
   unclamped_no_pulse :
