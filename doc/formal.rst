@@ -1,0 +1,253 @@
+Formal proofs
+=============
+
+The partition-safety invariants are proved with SymbiYosys on the same RTL
+files that the builds compile, read through Yosys's ``read_slang``. Each
+proof is a small harness module under ``dv/formal/<harness>/`` that drives
+the unit from free inputs, keeps its own auxiliary state (counters, a copy of
+the handshake seen at the ports) and checks immediate assertions. Every
+property also exists as a concurrent assertion in a bound checker under
+``rtl/chk``, so Verilator checks it in every simulation as well.
+
+Formal build
+------------
+
+The harnesses compile ``dv/formal/blh_build_pkg_formal.sv`` in place of a
+build package. It keeps the structure of the small build at the smallest
+sizes that every unit accepts.
+
+======================== ======= ============================================
+Parameter                Value   Reason
+======================== ======= ============================================
+``NUM_PARTITIONS``       2       One partition under proof and one other
+``NUM_CHAINS``           32      Access needs one whole chain-mask word
+``MAX_CHAIN_LEN``        4       Below 4, Verilator lint reports an unused
+                                 bit in the decompressor
+``NUM_DOMAINS``          2       Ratioed domains and stagger stay exercised
+``NUM_CHANNELS``         8       One ATE channel group
+``FABRIC_STAGES``        1       As in the small build
+======================== ======= ============================================
+
+The slice alone also elaborates with 8 chains, but one package serves every
+harness. The slice is instantiated only in ``dv/formal/blh_formal_slice.sv``,
+together with the warm reset sequencer ``blh_reset_ctrl`` that drives its
+``rst_n`` and ``guard_freeze`` as the top level does. A change to the slice
+ports is made there once.
+
+Running the proofs
+------------------
+
+``make formal`` runs every task of every ``dv/formal/*/*.sby``, four at a
+time, each in its own folder ``build/formal/<harness>/<task>``. It prints a
+line as each task starts and ends, then one row per task with harness, mode,
+depth, result and seconds, and a closing line ``N passed, N failed``.
+
+======================== ============================================ ========
+Variable                 Meaning                                      Default
+======================== ============================================ ========
+``FORMAL_HARNESS``       Folder name pattern of the harnesses to run  ``*``
+``FORMAL_JOBS``          Tasks run at once                            4
+``FORMAL_TIMEOUT``       Wall-clock limit per task, in seconds        900
+``FORMAL_OUT``           Output folder                                ``build/formal``
+======================== ============================================ ========
+
+For example, ``make formal FORMAL_HARNESS=abort_bound`` runs one harness.
+``scripts/formal.py`` judges each task from the ``status`` file that
+SymbiYosys writes. Only PASS counts. FAIL, UNKNOWN, ERROR, TIMEOUT, a missing
+or unparsed status and a run past the time limit fail the task. A cover task
+passes only when its log reports every cover statement reached, and a
+harness without a cover task fails. The depth column shows the induction
+length of a k-induction proof and the trace length of a cover task. A PDR
+proof has no depth and shows ``-``.
+
+To add a harness, create ``dv/formal/<harness>/<harness>.sby`` with a
+``prove`` (or ``bmc``) task and a ``cover`` task. List the files in its
+``[files]`` section by their paths from the repository root, because
+``make formal`` starts SymbiYosys there. A bounded task must give its depth
+in the ``.sby`` file and the table below.
+
+Results
+-------
+
+All tasks passed. The times were measured with ``make formal`` on four
+cores, 85 s of wall time for the eight tasks together.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 28 24 10 16
+
+   * - Property
+     - Unit and parameterization
+     - Mode
+     - Time
+     - Make target
+   * - Partition isolation
+     - ``blh_slice`` with ``blh_reset_ctrl``, partition 0, formal build
+     - Proved, k-induction of length 8
+     - 6 s
+     - ``make formal FORMAL_HARNESS=part_isolation``
+   * - Return to mission mode
+     - ``blh_slice`` with ``blh_reset_ctrl``, formal build
+     - Proved, PDR
+     - 9 s
+     - ``make formal FORMAL_HARNESS=part_release``
+   * - Bounded abort, 59 cycles at the slice
+     - ``blh_part_seq``, ``blh_part_guard`` and ``blh_reset_ctrl``, engine
+       free within the engine-stop lemma, formal build
+     - Proved, PDR
+     - 7 s
+     - ``make formal FORMAL_HARNESS=abort_bound``
+   * - Engine stop, waits within their timeouts, run end reported
+     - ``blh_slice`` with ``blh_reset_ctrl``, timeouts 0 to 5, formal build
+     - Proved, PDR
+     - 14 s
+     - ``make formal FORMAL_HARNESS=abort_slice``
+
+Every harness has a cover task of depth 30 or 40, and each reached all of its
+covers (part_release took 67 s, the others up to 15 s).
+
+Properties
+----------
+
+Partition isolation
+~~~~~~~~~~~~~~~~~~~
+
+Once ``por_n`` has been low, a partition whose slice has never received a
+start keeps ``scan_en``, ``tp_en``, every ``cg_en``, ``clamp``,
+``reset_req``, ``quiesce_req`` and ``scan_in`` at their mission values in
+every cycle. Every other slice input is free, including ``por_n`` and
+``rst_n`` after the first cycle, the phase reference, abort, recover, hold and
+rerun commands, snapshot words for any partition, table replies, ATE beats,
+credits and both acknowledges. The induction is strengthened by asserting,
+for the same partition, that the slice reports neither busy, out of service,
+recovering nor faulted, and that its units are not active. The covers show a
+warm reset and a snapshot word for the partition while it stays unselected,
+and a clamp after a start.
+
+Return to mission mode
+~~~~~~~~~~~~~~~~~~~~~~
+
+The harness follows the reset handshake at the ports. It restarts whenever
+``scan_en`` is high, starts when ``reset_req`` rises while ``reset_done`` is
+low, and is complete once ``reset_done`` has been high with ``reset_req``,
+``reset_req`` has fallen and ``reset_done`` has fallen. Every fall of
+``clamp`` must find the handshake complete and the guard not frozen in the
+cycle before. ``por_n`` is low only in the first cycle, because a power-on
+reset drops the clamp by design. The covers show a release after a plain run
+and after a warm reset that froze the partition in mid-shift.
+
+Bounded abort
+~~~~~~~~~~~~~
+
+An abort that reaches the slice from the quiesce request until
+``reset_done`` rises starts a count. The count ends when the ports show
+``clamp`` and ``reset_req`` high with ``scan_en`` and ``tp_en`` low, or
+``quiesce_req`` withdrawn from a partition that never left mission mode, or
+the partition faulted by a reset timeout. It must end within 59 cycles,
+which is the slice share of the 64-cycle requirement after the scheduler and
+one fabric stage each way (the same figure as the checker's
+``ABORT_BOUND``). A warm reset ends the count. The recovery after it is then
+held to the same bound from the cycle the guard thaws, because recovery
+ignores the abort and completes the exit by itself. In recovery the count
+applies only while the frozen ``clamp`` is high, since a released clamp means
+``reset_done`` had already risen.
+
+This bound is proved on the sequencer, guard and warm reset sequencer, with
+the engine outputs free except for one rule: once the sequencer has held its
+abort to the engine for 8 cycles, the engine reports idle. The
+``abort_slice`` harness proves that rule on the whole slice. The proof fails
+at a bound of 12 cycles and passes at 16, so the bound has margin.
+
+``abort_slice`` also proves that every sequencer state other than idle, test
+and faulted is left in time. The quiesce waits last at most the quiesce
+timeout plus one cycle, the reset waits at most the reset timeout plus five
+cycles (a reference period for the clock change and the scan-enable
+settle), the reference waits at most four cycles, and every other state one
+cycle. Every entry into done, or into faulted from a run, gives the slice's
+done report in the next cycle, so a handshake whose acknowledge never comes
+ends in its timeout and the scheduler releases the run's cost. The covers
+show an abort in a capture window after the launch pulse was issued and
+before the capture pulse, a quiesce timeout and a reset timeout.
+
+Constraints
+~~~~~~~~~~~
+
+Inputs are constrained only where the specification rules them out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Constraint
+     - Harnesses
+     - Reason
+   * - ``por_n`` low in the first cycle
+     - All
+     - The proofs start from a power-on reset
+   * - ``por_n`` high after the first cycle
+     - part_release, abort_slice, abort_bound
+     - ``por_n`` resets the partition too and drops the clamp by design
+   * - ``reset_done`` rises only after ``reset_req`` was high and falls only
+       after it was low
+     - part_release, abort_slice, abort_bound
+     - The partition side of the four-phase reset handshake. Without it the
+       block can raise ``reset_req`` on a ``reset_done`` that rose unasked
+       while the synchronizer still showed it low.
+   * - ``phase_ref`` high one cycle in four, from any phase
+     - abort_slice, abort_bound
+     - Clocks and resets in the specification. Without it the reference
+       waits never end.
+   * - Quiesce and reset timeouts constant, 0 to 5
+     - abort_slice, abort_bound
+     - Keeps every wait short enough to prove. A ``reset_done`` still high
+       from an earlier handshake holds an abort until the reset timeout, so
+       the 59-cycle bound is proved for timeouts up to 5 only.
+
+Concurrent assertions
+---------------------
+
+Each property is also written as SVA in its bound checker. The checker
+versions reset with the warm reset, so they differ where noted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Property
+     - Checker
+     - Assertions
+   * - Partition isolation
+     - ``blh_part_seq_chk``
+     - ``mission_in_service``, ``quiesce_rises_in_run`` and
+       ``out_of_service_in_run``: mission values unless out of service,
+       which begins only in a run that a start opened.
+   * - Return to mission mode
+     - ``blh_part_seq_chk``
+     - ``clamp_release_after_reset`` and ``clamp_release_unfrozen``. The
+       handshake copy restarts unknown at a warm reset or when the partition
+       breaks the four-phase order, and a release in that state is not
+       checked.
+   * - Bounded abort
+     - ``blh_part_seq_chk``, ``blh_slice_chk``
+     - ``abort_reaches_reset``, ``abort_withdraws_quiesce`` and
+       ``abort_engine_quiet``. The last checks that every enable window has
+       closed 8 cycles after the abort reaches the engine, because the
+       slice checker does not see the engine's idle flag.
+   * - Waits and run end
+     - ``blh_part_seq_chk``
+     - ``wait_within_timeout``, counting a timeout rewritten during a wait at
+       its largest value, and ``run_end_reported``.
+
+Limits
+------
+
+* Isolation is proved for partition 0. The slice still takes its index as a
+  parameter, and once it arrives on a port the harness can leave it free.
+* The harnesses name sequencer and clock controller states by the codes in
+  ``blh_part_seq`` and ``blh_clk_ctrl``. Renumbering those states needs the
+  same change in the harnesses.
+* The covers of ``abort_slice`` use the clock controller's decision stage.
+  The launch pulse of the covered abort is cancelled in the pipeline before
+  it reaches the port.
+* Return to mission mode and the bounded abort use PDR, because k-induction
+  on the whole slice does not close without many more invariants.
