@@ -82,9 +82,10 @@ cores, 85 s of wall time for the eight tasks together.
      - Time
      - Make target
    * - Partition isolation
-     - ``blh_slice`` with ``blh_reset_ctrl``, partition 0, formal build
+     - ``blh_slice`` with ``blh_reset_ctrl``, partitions 0 and 1 (one task
+       each), formal build
      - Proved, k-induction of length 8
-     - 6 s
+     - 7 s each
      - ``make formal FORMAL_HARNESS=part_isolation``
    * - Return to mission mode
      - ``blh_slice`` with ``blh_reset_ctrl``, formal build
@@ -241,8 +242,9 @@ versions reset with the warm reset, so they differ where noted.
 Limits
 ------
 
-* Isolation is proved for partition 0. The slice still takes its index as a
-  parameter, and once it arrives on a port the harness can leave it free.
+* Isolation is proved once for each partition index of the formal build,
+  because the slice still takes its index as a parameter. Once the index
+  arrives on a port, the harness can leave it free in one task.
 * The harnesses name sequencer and clock controller states by the codes in
   ``blh_part_seq`` and ``blh_clk_ctrl``. Renumbering those states needs the
   same change in the harnesses.

@@ -1,3 +1,5 @@
+# Abort bound proof on the partition sequencer
+
 [tasks]
 prove
 cover

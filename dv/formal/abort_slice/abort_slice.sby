@@ -1,3 +1,5 @@
+# Abort and timeout proof on the slice
+
 [tasks]
 prove
 cover

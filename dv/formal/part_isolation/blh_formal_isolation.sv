@@ -3,7 +3,9 @@
 module blh_formal_isolation
   import blh_build_pkg::*;
   import blh_pkg::*;
-(
+#(
+    parameter int unsigned PARTITION = 0
+) (
     input logic                             clk,
     input logic                             por_n,
     input logic                             rst_n,
@@ -15,8 +17,6 @@ module blh_formal_isolation
     input logic                             part_reset_done,
     input logic                             part_quiesce_ack
 );
-
-  localparam int unsigned PARTITION = 0;
 
   logic core_rst_n;
   logic guard_freeze;

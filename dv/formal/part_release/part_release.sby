@@ -1,3 +1,5 @@
+# Return to mission mode proof
+
 [tasks]
 prove
 cover
