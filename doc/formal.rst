@@ -70,7 +70,7 @@ Results
 -------
 
 All tasks passed. The times were measured with ``make formal`` on four
-cores, 85 s of wall time for the eight tasks together.
+cores, 84 s of wall time for the nine tasks together.
 
 .. list-table::
    :header-rows: 1
@@ -96,7 +96,7 @@ cores, 85 s of wall time for the eight tasks together.
      - ``blh_part_seq``, ``blh_part_guard`` and ``blh_reset_ctrl``, engine
        free within the engine-stop lemma, formal build
      - Proved, PDR
-     - 7 s
+     - 10 s
      - ``make formal FORMAL_HARNESS=abort_bound``
    * - Engine stop, waits within their timeouts, run end reported
      - ``blh_slice`` with ``blh_reset_ctrl``, timeouts 0 to 5, formal build
@@ -105,7 +105,7 @@ cores, 85 s of wall time for the eight tasks together.
      - ``make formal FORMAL_HARNESS=abort_slice``
 
 Every harness has a cover task of depth 30 or 40, and each reached all of its
-covers (part_release took 67 s, the others up to 15 s).
+covers (part_release took 66 s, the others up to 15 s).
 
 Properties
 ----------

@@ -159,8 +159,8 @@ module blh_formal_abort_bound
     end
   end
 
-  // Let the engine stop as the slice proof shows: idle once the abort has
-  // reached it for ENGINE_STOP cycles
+  // Let the engine stop as the abort_slice proof shows, idle once the abort
+  // has reached it for ENGINE_STOP cycles. Keep ENGINE_STOP equal there.
   always_ff @(posedge clk) begin
     if (init_q || !core_rst_n || !seq_scan_abort) begin
       stop_count_q <= '0;
