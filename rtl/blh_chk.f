@@ -7,5 +7,6 @@ rtl/chk/blh_reset_ctrl_chk.sv
 rtl/chk/blh_rr_arb_chk.sv
 rtl/chk/blh_scheduler_chk.sv
 rtl/chk/blh_slice_chk.sv
+rtl/chk/blh_slice_reset_chk.sv
 rtl/chk/blh_common_binds.sv
 rtl/chk/blh_slice_binds.sv

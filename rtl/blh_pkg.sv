@@ -19,6 +19,20 @@ package blh_pkg;
   // Central unit to slice and back: fabric stages both ways and the slice's two boundary flops
   localparam int unsigned FABRIC_ROUND_TRIP = 2 * FABRIC_STAGES + 2;
 
+  // One way from a central flop to the first slice logic, fabric stages and boundary flop
+  localparam int unsigned FABRIC_ONE_WAY = FABRIC_ROUND_TRIP / 2;
+
+  // Warm reset margins at the slice's flops, and their counts at the reset controller. The
+  // freeze reaches the guard one way through the fabric, and the release reaches the slice
+  // flops through the slice's own reset synchronizer.
+  localparam int unsigned RESET_SYNC_STAGES = 2;
+  localparam int unsigned SLICE_FREEZE_LEAD = 2;
+  localparam int unsigned SLICE_FREEZE_TRAIL = 4;
+  localparam int unsigned RESET_FREEZE_LEAD = SLICE_FREEZE_LEAD + FABRIC_ONE_WAY;
+  localparam int unsigned RESET_FREEZE_TRAIL =
+      (SLICE_FREEZE_TRAIL + RESET_SYNC_STAGES > FABRIC_ONE_WAY + 1)
+      ? SLICE_FREEZE_TRAIL + RESET_SYNC_STAGES - FABRIC_ONE_WAY : 1;
+
   // Fixed sizes
   localparam int unsigned NUM_TP = 8;
   localparam int unsigned MAX_INTERVALS = 16;
@@ -35,7 +49,9 @@ package blh_pkg;
   localparam int unsigned TABLE_DEPTH = NUM_PARTITIONS * MAX_INTERVALS;
   localparam int unsigned ADDR_W = 16;
   localparam int unsigned DATA_W = 32;
-  localparam int unsigned ATE_FIFO_DEPTH = 8;
+  // ATE skid buffer and credits per slice. A credit comes back one round trip plus a FIFO
+  // push and pop after its word left, and the FIFO needs a power-of-two depth.
+  localparam int unsigned ATE_FIFO_DEPTH = 2 ** $clog2(FABRIC_ROUND_TRIP + 2);
   localparam int unsigned LOG_DEPTH = 16;
   localparam int unsigned SE_DEPTH_W = 2;
   localparam int unsigned SE_DEPTH_MAX = 3;
@@ -329,6 +345,18 @@ package blh_pkg;
     logic [NUM_CHANNELS-1:0] data;
   } blh_ate_beat_t;
 
+  // Reset value of every stage that carries slice status. Guarded and recovering reset to
+  // set, so a stage cleared by a warm reset never shows a recovering slice as free.
+  function automatic blh_slice_status_t slice_status_reset();
+    blh_slice_status_t status;
+    status = '0;
+    status.guarded = 1'b1;
+    status.recovering = 1'b1;
+    return status;
+  endfunction
+
+  localparam blh_slice_status_t SLICE_STATUS_RESET = slice_status_reset();
+
   // Everything a slice sends up through the fabric
   typedef struct packed {
     blh_slice_status_t status;
@@ -337,6 +365,15 @@ package blh_pkg;
     blh_ate_beat_t ate_out;
     logic ate_in_credit;
   } blh_slice_up_t;
+
+  function automatic blh_slice_up_t slice_up_reset();
+    blh_slice_up_t up;
+    up = '0;
+    up.status = SLICE_STATUS_RESET;
+    return up;
+  endfunction
+
+  localparam blh_slice_up_t SLICE_UP_RESET = slice_up_reset();
 
   // Everything the fabric sends down to one slice
   typedef struct packed {
@@ -426,6 +463,18 @@ package blh_pkg;
     logic valid;
     blh_pat_cmd_t cmd;
   } blh_pat_cmd_msg_t;
+
+  // Sample strobes with the tag of the response being unloaded, clock controller to compactor
+  typedef struct packed {
+    logic sample;
+    logic misr_en;
+    logic sig_end;
+    logic ate_out;
+    logic first;
+    logic rerun;
+    logic [INTERVAL_W-1:0] interval;
+    logic [PATTERN_W-1:0] pattern;
+  } blh_comp_strobe_t;
 
   // Compacted lanes of one unload shift, compactor to MISR
   typedef struct packed {

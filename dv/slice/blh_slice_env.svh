@@ -51,9 +51,16 @@ class blh_slice_env;
 
   // Put every input in its reset state and run a power-on reset
   task power_on();
+    // Give the first power-on reset a falling edge, so the slice's reset
+    // synchronizers clear before the first clock edge
+    if (vif.por_n !== 1'b1 || vif.rst_n !== 1'b1) begin
+      vif.por_n = 1'b1;
+      vif.rst_n = 1'b1;
+      #1;
+    end
     vif.por_n = 1'b0;
     vif.rst_n = 1'b0;
-    vif.guard_freeze = 1'b0;
+    vif.guard_freeze = 1'b1;
     vif.down = '0;
     vif.snap_word = '0;
     vif.glb_cfg = '0;
@@ -68,10 +75,17 @@ class blh_slice_env;
     vif.cfg_stop = 1'b0;
     vif.timing_cfg = '0;
     wait_cycles(8);
+    release_power_on();
+    wait_cycles(8);
+  endtask
+
+  // Release por_n, then rst_n, then the freeze as the reset controller does
+  task release_power_on();
     vif.por_n = 1'b1;
     wait_cycles(3);
     vif.rst_n = 1'b1;
-    wait_cycles(8);
+    wait_cycles(RESET_FREEZE_TRAIL + FABRIC_STAGES);
+    vif.guard_freeze = 1'b0;
   endtask
 
   // Set the partition up for a run: chain length, faults and clock ratios

@@ -321,14 +321,16 @@ class blh_slice_fabric;
     return warm_reset_request || reset_phase != 0;
   endfunction
 
-  // Follow the reset controller's sequence: freeze rises 2 cycles before
-  // rst_n falls and falls 4 cycles after rst_n rises
+  // Follow the reset controller's sequence as the slice's ports see it. The
+  // freeze passes the fabric's stages and rst_n does not, so at the ports the
+  // freeze leads by the controller's lead less those stages and trails by
+  // its trail plus them.
   protected function void step_reset(longint now);
     if (warm_reset_request && reset_phase == 0) begin
       warm_reset_request = 0;
       vif.guard_freeze = 1'b1;
       reset_phase = 1;
-      reset_next = now + 2;
+      reset_next = now + longint'(RESET_FREEZE_LEAD - FABRIC_STAGES);
     end else if (reset_phase == 1 && now >= reset_next) begin
       vif.rst_n   = 1'b0;
       reset_phase = 2;
@@ -336,7 +338,7 @@ class blh_slice_fabric;
     end else if (reset_phase == 2 && now >= reset_next) begin
       vif.rst_n   = 1'b1;
       reset_phase = 3;
-      reset_next  = now + 4;
+      reset_next  = now + longint'(RESET_FREEZE_TRAIL + FABRIC_STAGES);
     end else if (reset_phase == 3 && now >= reset_next) begin
       vif.guard_freeze = 1'b0;
       reset_phase = 0;

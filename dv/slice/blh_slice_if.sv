@@ -14,6 +14,7 @@ interface blh_slice_if
   logic por_n;
   logic rst_n;
   logic guard_freeze;
+  logic guard_frozen;
 
   // Fabric side
   blh_snap_word_t snap_word;

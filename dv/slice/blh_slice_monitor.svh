@@ -238,7 +238,7 @@ class blh_slice_monitor;
     last_reset_done = vif.reset_done;
     last_cell_scan_en = vif.cell_scan_en;
     last_ack = vif.quiesce_ack;
-    last_guard_freeze = vif.guard_freeze;
+    last_guard_freeze = vif.guard_frozen;
   endfunction
 
   protected function void check_shift(longint now);
@@ -311,11 +311,11 @@ class blh_slice_monitor;
   endfunction
 
   protected function void check_freeze(longint now, blh_part_ctrl_t ctrl);
-    if (vif.guard_freeze && !last_guard_freeze) begin
+    if (vif.guard_frozen && !last_guard_freeze) begin
       freeze_start = now;
       frozen = ctrl;
     end
-    if (!vif.guard_freeze) return;
+    if (!vif.guard_frozen) return;
     if (now == freeze_start + 1) frozen_out_of_service = vif.up.status.out_of_service;
     if (now <= freeze_start) return;
     if (ctrl.scan_en != frozen.scan_en || ctrl.tp_en != frozen.tp_en ||

@@ -35,7 +35,7 @@ class blh_slice_tests;
   function new(blh_slice_env env);
     this.env = env;
     vif = env.vif;
-    abort_bound = 64 - (3 + 2 * FABRIC_STAGES);
+    abort_bound = 64 - (2 + FABRIC_ROUND_TRIP);
     abort_worst = 0;
     point_se_depth = 0;
   endfunction
@@ -658,8 +658,9 @@ class blh_slice_tests;
       end
     end
 
-    // Decide from the ports whether the sequencer had seen the acknowledge
-    freeze_cycle = env.now + 1;
+    // Decide from the ports whether the sequencer had seen the acknowledge.
+    // The sequencer freezes a cycle after the port, behind the boundary flop.
+    freeze_cycle = env.now + 2;
     if (!vif.quiesce_req || env.monitor.ack_rise < 0) expect_recovery = 0;
     else if (freeze_cycle >= env.monitor.ack_rise + 4) expect_recovery = 1;
     else expect_recovery = -1;
@@ -1391,7 +1392,8 @@ class blh_slice_tests;
       env.monitor.stop();
       vif.por_n = 1'b0;
       vif.rst_n = 1'b0;
-      strobes   = 0;
+      vif.guard_freeze = 1'b1;
+      strobes = 0;
       for (int unsigned i = 0; i < 8; i++) begin
         env.wait_cycles(1);
         if (vif.cell_scan_en) begin
@@ -1404,9 +1406,7 @@ class blh_slice_tests;
         end
         if (vif.edge_strobe != '0) strobes++;
       end
-      vif.por_n = 1'b1;
-      env.wait_cycles(3);
-      vif.rst_n = 1'b1;
+      env.release_power_on();
       blh_slice_log::info($sformatf("%s: %0d cycles of por_n with domain edges", name, strobes));
       if (strobes == 0) blh_slice_log::error("no domain took an edge during por_n");
       env.wait_cycles(20);

@@ -15,7 +15,10 @@ bind blh_fifo blh_fifo_chk #(
     .count     (count)
 );
 
-bind blh_reset_ctrl blh_reset_ctrl_chk reset_ctrl_chk (
+bind blh_reset_ctrl blh_reset_ctrl_chk #(
+    .FREEZE_LEAD (FREEZE_LEAD),
+    .FREEZE_TRAIL(FREEZE_TRAIL)
+) reset_ctrl_chk (
     .clk         (clk),
     .por_n       (por_n),
     .rst_n       (rst_n),

@@ -168,6 +168,10 @@ module blh_fabric_chk
         up_q[p].status.ate_active, FABRIC_STAGES
     ));
 
+    // Status stages come out of reset showing the slice as not free
+    status_not_free_after_reset :
+    assert property ($rose(rst_n) |-> up_q[p].status.guarded && up_q[p].status.recovering);
+
     // At most one prefetch outstanding per slice
     prefetch_single :
     assert property (up_q[p].prefetch.valid |-> !prefetch_pending[p]);

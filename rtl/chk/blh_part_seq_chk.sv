@@ -3,8 +3,11 @@
 module blh_part_seq_chk
   import blh_pkg::*;
 #(
-    // Cycles the sequencer may take from the abort at its own input
-    parameter int unsigned ABORT_BOUND = 64 - 3 - 2 * blh_build_pkg::FABRIC_STAGES
+    // Cycles the sequencer may take from the abort at its own input, after the
+    // scheduler and a round trip's worth of fabric and boundary stages
+    parameter int unsigned ABORT_BOUND = 64 - 3 - FABRIC_ROUND_TRIP,
+    // Cycles the phase reference has travelled from the clock generator
+    parameter int unsigned REF_LATENCY = 0
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -49,6 +52,7 @@ module blh_part_seq_chk
     HANDSHAKE_REQ_LOW   = 3'd4,
     HANDSHAKE_COMPLETE  = 3'd5
   } handshake_e;
+  localparam logic [1:0] PHASE_AT_REF = 2'(REF_LATENCY);
 
   blh_part_ctrl_t port;
   blh_guard_flags_t flags;
@@ -161,7 +165,7 @@ module blh_part_seq_chk
       cg_last_q <= port.cg_en;
       cg_checked_q <= !guard_freeze && cg_from_sequencer;
       out_of_service_last_q <= flags.out_of_service;
-      reference_last_q <= phase_ref;
+      reference_last_q <= (phase_now == 2'd0);
     end
   end
 
@@ -232,11 +236,11 @@ module blh_part_seq_chk
     if (!rst_n) begin
       phase_q <= '0;
     end else begin
-      phase_q <= phase_ref ? 2'd1 : phase_q + 2'd1;
+      phase_q <= phase_now + 2'd1;
     end
   end
 
-  assign phase_now = phase_ref ? 2'd0 : phase_q;
+  assign phase_now = phase_ref ? PHASE_AT_REF : phase_q;
 
   always_comb begin
     for (int unsigned domain = 0; domain < NUM_DOMAINS; domain++) begin
@@ -450,7 +454,9 @@ module blh_part_seq_chk
 
 endmodule
 
-bind blh_part_seq blh_part_seq_chk part_seq_chk (
+bind blh_part_seq blh_part_seq_chk #(
+    .REF_LATENCY(REF_LATENCY)
+) part_seq_chk (
     .clk(clk),
     .rst_n(rst_n),
     .guard_freeze(guard_freeze),

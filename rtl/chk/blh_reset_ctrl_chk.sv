@@ -1,6 +1,9 @@
 // Warm reset sequencer checker
 
-module blh_reset_ctrl_chk (
+module blh_reset_ctrl_chk #(
+    parameter int unsigned FREEZE_LEAD  = 2,
+    parameter int unsigned FREEZE_TRAIL = 4
+) (
     input logic clk,
     input logic por_n,
     input logic rst_n,
@@ -9,9 +12,8 @@ module blh_reset_ctrl_chk (
 );
 
   // Cycles from a steady warm reset level to the core reset
-  localparam int unsigned ASSERT_BOUND = 6;
-  localparam int unsigned RELEASE_BOUND = 6;
-  localparam int unsigned FREEZE_TRAIL = 4;
+  localparam int unsigned ASSERT_BOUND = FREEZE_LEAD + 4;
+  localparam int unsigned RELEASE_BOUND = FREEZE_LEAD + 4;
 
   default clocking @(posedge clk);
   endclocking
@@ -24,13 +26,15 @@ module blh_reset_ctrl_chk (
 
   default disable iff (por_active);
 
-  // Clear both outputs under power-on reset
-  por_clears_outputs :
-  assert property (disable iff (1'b0) por_active |-> !core_rst_n && !guard_freeze);
+  // Hold the core in reset behind a frozen guard under power-on reset
+  por_holds_frozen :
+  assert property (disable iff (1'b0) por_active |-> !core_rst_n && guard_freeze);
 
   // Core reset only behind a settled freeze
-  reset_behind_freeze :
-  assert property ($fell(core_rst_n) |-> $past(guard_freeze, 1) && $past(guard_freeze, 2));
+  for (genvar back = 1; back <= FREEZE_LEAD; back++) begin : g_lead
+    reset_behind_freeze :
+    assert property ($fell(core_rst_n) |-> $past(guard_freeze, back));
+  end
 
   // Freeze outlasts the core reset
   freeze_held_in_reset :

@@ -30,14 +30,18 @@ module blh_slice_chk
     input logic                                   record_push_ready,
     input logic                                   record_discard,
     input logic                                   result_valid,
-    input logic            [            2:0]      record_reserved,
+    input logic                                   record_reserved_any,
     input logic                                   golden_take,
-    input logic                                   golden_valid
+    input logic                                   golden_valid,
+    input logic                                   run_write,
+    input logic                                   seq_guarded,
+    input logic                                   seq_recovering
 );
 
   localparam int unsigned SAMPLE_W = LEN_W + 1;
   localparam int unsigned ENGINE_STOP = 8;
   localparam int unsigned STOP_COUNT_W = 4;
+  localparam logic [1:0] PHASE_AT_REF = 2'(FABRIC_ONE_WAY);
 
   logic reset_active;
   logic [1:0] phase_q;
@@ -57,16 +61,17 @@ module blh_slice_chk
   // checker for a synchronous user of the block's asynchronous reset.
   assign reset_active = !rst_n;
 
-  // Reference phase and domain edges of this cycle
+  // Reference phase and domain edges of this cycle. The reference reaches
+  // the slice logic one way through the fabric after the generator sent it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q <= '0;
     end else begin
-      phase_q <= phase_ref ? 2'd1 : phase_q + 2'd1;
+      phase_q <= phase_now + 2'd1;
     end
   end
 
-  assign phase_now = phase_ref ? 2'd0 : phase_q;
+  assign phase_now = phase_ref ? PHASE_AT_REF : phase_q;
 
   always_comb begin
     for (int unsigned domain = 0; domain < NUM_DOMAINS; domain++) begin
@@ -198,7 +203,7 @@ module blh_slice_chk
   // Every signature result has its record slot, and every interval compare
   // its golden signature
   result_has_slot :
-  assert property (result_valid && !record_discard |-> record_reserved != '0);
+  assert property (result_valid && !record_discard |-> record_reserved_any);
 
   record_never_refused :
   assert property (record_load |-> record_push_ready);
@@ -208,10 +213,12 @@ module blh_slice_chk
 
   // Records only with the credit, one prefetch outstanding
   record_with_credit :
-  assert property (slice_fabric_up.record.valid |-> record_credit_q);
+  assert property (slice_fabric_up.record.valid |-> record_credit_q
+                   || fabric_slice_down.ctrl.record_credit);
 
   prefetch_one_outstanding :
-  assert property (slice_fabric_up.prefetch.valid |-> !prefetch_outstanding_q);
+  assert property (slice_fabric_up.prefetch.valid |-> !prefetch_outstanding_q
+                   || fabric_slice_down.table_rsp.valid);
 
   // ATE words within the credits, never into a full buffer
   ate_in_has_room :
@@ -223,6 +230,10 @@ module blh_slice_chk
   ate_out_within_credits :
   assert property (int'(out_credits_q) <= int'(ATE_FIFO_DEPTH)
                    && !(slice_fabric_up.ate_out.valid && out_credits_q == '0));
+
+  // No snapshot word and no start reach a slice that is guarded or recovering
+  no_run_while_recovering :
+  assert property (run_write || fabric_slice_down.ctrl.start |-> !seq_guarded && !seq_recovering);
 
   // Corners worth seeing
   hold_stopped_seen :

@@ -2,7 +2,8 @@
 
 module blh_pipe #(
     parameter int unsigned STAGES = 1,
-    parameter type data_t = logic
+    parameter type data_t = logic,
+    parameter data_t RESET_VALUE = data_t'('0)
 ) (
     input  logic  clk,
     input  logic  rst_n,
@@ -20,7 +21,7 @@ module blh_pipe #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int unsigned stage = 0; stage < STAGES; stage++) begin
-        stage_q[stage] <= data_t'('0);
+        stage_q[stage] <= RESET_VALUE;
       end
     end else begin
       stage_q[0] <= pipe_in;

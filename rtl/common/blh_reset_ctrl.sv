@@ -1,6 +1,9 @@
 // Warm reset sequencer
 
-module blh_reset_ctrl (
+module blh_reset_ctrl #(
+    parameter int unsigned FREEZE_LEAD  = 2,
+    parameter int unsigned FREEZE_TRAIL = 4
+) (
     input  logic clk,
     input  logic por_n,
     input  logic rst_n,
@@ -8,22 +11,29 @@ module blh_reset_ctrl (
     output logic core_rst_n
 );
 
-  localparam int unsigned COUNT_W = 2;
-  localparam logic [COUNT_W-1:0] FREEZE_LEAD_LAST = COUNT_W'(2 - 1);
-  localparam logic [COUNT_W-1:0] FREEZE_TRAIL_LAST = COUNT_W'(4 - 1);
+  localparam int unsigned COUNT_MAX = (FREEZE_LEAD > FREEZE_TRAIL) ? FREEZE_LEAD : FREEZE_TRAIL;
+  localparam int unsigned COUNT_W = $clog2(COUNT_MAX + 1);
+  localparam logic [COUNT_W-1:0] FREEZE_LEAD_LAST = COUNT_W'(FREEZE_LEAD - 1);
+  localparam logic [COUNT_W-1:0] FREEZE_TRAIL_LAST = COUNT_W'(FREEZE_TRAIL - 1);
 
-  // The guard freezes two cycles before the core reset asserts and stays
-  // frozen four cycles after it releases. A warm reset must never let the
-  // partition guard sample outputs of logic that is clearing asynchronously.
-  // Bit 1 of the state is guard_freeze and bit 0 is core_rst_n, so both
-  // outputs come straight from flops.
+  // The guard freezes FREEZE_LEAD cycles before the core reset asserts and
+  // stays frozen FREEZE_TRAIL cycles after it releases. A warm reset must
+  // never let the partition guard sample outputs of logic that is clearing
+  // asynchronously. Power-on reset starts in the hold state, so the guard is
+  // frozen through the first core reset as well. Bit 1 of the state is
+  // guard_freeze and bit 0 is core_rst_n, so both outputs come straight from
+  // flops.
   typedef enum logic [2:0] {
-    RESET_POR    = 3'b000,
     RESET_RUN    = 3'b001,
     RESET_FREEZE = 3'b011,
     RESET_HOLD   = 3'b010,
     RESET_THAW   = 3'b111
   } reset_state_e;
+
+  // Reject a sequence without margins
+  if (FREEZE_LEAD < 1 || FREEZE_TRAIL < 1) begin : g_margin_check
+    $error("blh_reset_ctrl needs a freeze lead and trail of at least one cycle");
+  end
 
   reset_state_e state_q;
   reset_state_e state_d;
@@ -45,15 +55,10 @@ module blh_reset_ctrl (
   // Step the sequence. A freeze, once started, always runs into the core
   // reset, so a short warm reset pulse is never lost. A warm reset seen while
   // thawing goes back through the freeze, so the core reset always follows
-  // the synchronized assertion by the same two cycles.
+  // the synchronized assertion by the same lead.
   always_comb begin
     state_d = state_q;
     case (state_q)
-      RESET_POR: begin
-        if (warm_rst_sync_n) begin
-          state_d = RESET_RUN;
-        end
-      end
       RESET_RUN: begin
         if (!warm_rst_sync_n) begin
           state_d = RESET_FREEZE;
@@ -86,7 +91,7 @@ module blh_reset_ctrl (
 
   always_ff @(posedge clk or negedge por_n) begin
     if (!por_n) begin
-      state_q <= RESET_POR;
+      state_q <= RESET_HOLD;
     end else begin
       state_q <= state_d;
     end

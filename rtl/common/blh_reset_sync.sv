@@ -6,17 +6,20 @@ module blh_reset_sync (
     output logic sync_rst_n
 );
 
-  logic [1:0] sync_q;
+  logic first_q;
+  logic last_q;
 
   // Assert at once, release after two edges
   always_ff @(posedge clk or negedge async_rst_n) begin
     if (!async_rst_n) begin
-      sync_q <= '0;
+      first_q <= 1'b0;
+      last_q  <= 1'b0;
     end else begin
-      sync_q <= {sync_q[0], 1'b1};
+      first_q <= 1'b1;
+      last_q  <= first_q;
     end
   end
 
-  assign sync_rst_n = sync_q[1];
+  assign sync_rst_n = last_q;
 
 endmodule

@@ -5,7 +5,10 @@ module blh_fabric
   import blh_pkg::*;
 (
     input  logic                                                clk,
+    input  logic                                                por_n,
     input  logic                                                rst_n,
+    input  logic                                                phase_ref,
+    input  logic                                                reset_fabric_guard_freeze,
     input  blh_slice_ctrl_t   [NUM_PARTITIONS-1:0]              sched_fabric_ctrl,
     input  logic              [NUM_PARTITIONS-1:0]              diag_fabric_rerun_grant,
     input  blh_snap_word_t                                      access_fabric_snap_word,
@@ -26,7 +29,9 @@ module blh_fabric
     output blh_slice_down_t   [NUM_PARTITIONS-1:0]              fabric_slice_down,
     input  blh_slice_up_t     [NUM_PARTITIONS-1:0]              slice_fabric_up,
     output blh_snap_word_t                                      fabric_slice_snap_word,
-    output blh_glb_cfg_t                                        fabric_slice_glb_cfg
+    output blh_glb_cfg_t                                        fabric_slice_glb_cfg,
+    output logic                                                fabric_slice_phase_ref,
+    output logic                                                fabric_slice_guard_freeze
 );
 
   blh_slice_up_t [NUM_PARTITIONS-1:0] up_q;
@@ -43,11 +48,14 @@ module blh_fabric
   blh_ate_beat_t [NUM_PARTITIONS-1:0] ate_in_word;
   logic [NUM_PARTITIONS-1:0] ate_out_credit;
 
-  // Stage every bus in both directions
+  // Stage every bus in both directions. The status stages reset to guarded
+  // and recovering, so the scheduler sees no slice as free until the slice's
+  // own status has come through.
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_slice_pipe
     blh_pipe #(
-        .STAGES(FABRIC_STAGES),
-        .data_t(blh_slice_up_t)
+        .STAGES     (FABRIC_STAGES),
+        .data_t     (blh_slice_up_t),
+        .RESET_VALUE(SLICE_UP_RESET)
     ) u_up_pipe (
         .clk     (clk),
         .rst_n   (rst_n),
@@ -93,6 +101,31 @@ module blh_fabric
       .rst_n   (rst_n),
       .pipe_in (access_fabric_glb_cfg),
       .pipe_out(fabric_slice_glb_cfg)
+  );
+
+  // Carry the phase reference with the control stages, so every slice sees
+  // it with the same latency as its controls
+  blh_pipe #(
+      .STAGES(FABRIC_STAGES),
+      .data_t(logic)
+  ) u_phase_ref_pipe (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .pipe_in (phase_ref),
+      .pipe_out(fabric_slice_phase_ref)
+  );
+
+  // Carry the guard freeze on power-on reset only. It must stay set through
+  // the warm reset that it announces.
+  blh_pipe #(
+      .STAGES     (FABRIC_STAGES),
+      .data_t     (logic),
+      .RESET_VALUE(1'b1)
+  ) u_freeze_pipe (
+      .clk     (clk),
+      .rst_n   (por_n),
+      .pipe_in (reset_fabric_guard_freeze),
+      .pipe_out(fabric_slice_guard_freeze)
   );
 
   // Status fan-in, one registered copy. A drop from a slice counts only if

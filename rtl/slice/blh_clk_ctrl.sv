@@ -3,7 +3,10 @@
 module blh_clk_ctrl
   import blh_build_pkg::*;
   import blh_pkg::*;
-(
+#(
+    // Cycles the phase reference has travelled from the clock generator
+    parameter int unsigned REF_LATENCY = 0
+) (
     input  logic                                        clk,
     input  logic                                        rst_n,
     input  logic                                        phase_ref,
@@ -35,14 +38,7 @@ module blh_clk_ctrl
     output logic                [             3:0]      clk_prpg_threshold,
     output logic                                        clk_prpg_weight_en,
     output logic                [NUM_CHANNELS-1:0]      clk_prpg_inject,
-    output logic                                        clk_comp_sample,
-    output logic                                        clk_comp_misr_en,
-    output logic                                        clk_comp_sig_end,
-    output logic                                        clk_comp_ate_out,
-    output logic                                        clk_comp_first,
-    output logic                                        clk_comp_rerun,
-    output logic                [  INTERVAL_W-1:0]      clk_comp_interval,
-    output logic                [   PATTERN_W-1:0]      clk_comp_pattern,
+    output blh_comp_strobe_t                            clk_comp_strobe,
     output logic                                        clk_seq_scan_en,
     output logic                [      NUM_TP-1:0]      clk_seq_tp_en,
     output logic                [ NUM_DOMAINS-1:0]      clk_seq_cg_en,
@@ -60,6 +56,7 @@ module blh_clk_ctrl
   localparam int unsigned STEPS_W = LEN_W + 2;
   localparam int unsigned ELAPSED_W = 5;
   localparam int unsigned CANCEL_W = 3;
+  localparam logic [1:0] PHASE_AFTER_REF = 2'(1 + REF_LATENCY);
 
   typedef enum logic [2:0] {
     CLK_OFF = 3'd0,
@@ -92,17 +89,6 @@ module blh_clk_ctrl
     logic [NUM_CHANNELS-1:0] inject;
   } step_event_t;
 
-  typedef struct packed {
-    logic sample;
-    logic misr_en;
-    logic sig_end;
-    logic ate_out;
-    logic first;
-    logic rerun;
-    logic [INTERVAL_W-1:0] interval;
-    logic [PATTERN_W-1:0] pattern;
-  } sample_event_t;
-
   blh_pat_cmd_t head;
   logic head_valid;
   logic head_pop;
@@ -126,7 +112,6 @@ module blh_clk_ctrl
   logic [NUM_DOMAINS-1:0][2:0] remain_d;
   logic [NUM_TP-1:0] tp_en_q;
   logic [NUM_TP-1:0] tp_en_now;
-  logic stopped_q;
   logic [1:0] phase_q;
   logic [1:0] event_phase;
 
@@ -164,9 +149,8 @@ module blh_clk_ctrl
   step_event_t step_event;
   step_event_t step_stage_q[STEP_DELAY];
   step_event_t step_q;
-  sample_event_t sample_event;
-  sample_event_t sample_stage_q[SAMPLE_DELAY];
-  sample_event_t sample_q;
+  blh_comp_strobe_t sample_event;
+  blh_comp_strobe_t sample_stage_q[SAMPLE_DELAY];
   logic [CANCEL_W-1:0] cancel_count;
   logic kill;
   logic [NUM_DOMAINS-1:0] port_edge;
@@ -200,12 +184,13 @@ module blh_clk_ctrl
   assign clk_seq_cmd_ready = queue_push_ready;
   assign unused_signals = ^{queue_count, source.tp_en};
 
-  // Track the reference phase of the event cycle
+  // Track the reference phase of the event cycle. The reference arrives
+  // REF_LATENCY cycles late, so the counter restarts that far ahead.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q <= '0;
     end else begin
-      phase_q <= phase_ref ? 2'd1 : phase_q + 2'd1;
+      phase_q <= phase_ref ? PHASE_AFTER_REF : phase_q + 2'd1;
     end
   end
 
@@ -632,15 +617,7 @@ module blh_clk_ctrl
     end
   end
 
-  assign sample_q = sample_stage_q[SAMPLE_DELAY-1];
-  assign clk_comp_sample = sample_q.sample;
-  assign clk_comp_misr_en = sample_q.misr_en;
-  assign clk_comp_sig_end = sample_q.sig_end;
-  assign clk_comp_ate_out = sample_q.ate_out;
-  assign clk_comp_first = sample_q.first;
-  assign clk_comp_rerun = sample_q.rerun;
-  assign clk_comp_interval = sample_q.interval;
-  assign clk_comp_pattern = sample_q.pattern;
+  assign clk_comp_strobe = sample_stage_q[SAMPLE_DELAY-1];
 
   // Give back the output room of ATE words cancelled in the pipeline
   always_comb begin
@@ -675,18 +652,11 @@ module blh_clk_ctrl
   assign clk_seq_status.idle = (state_q == CLK_OFF) && (scan_en_busy_q == '0) && (pulse_q == '0)
       && (cg_en_q == '0) && (cg_out == '0);
 
-  // Report stopped a cycle late, once the guard register has passed the last
-  // enable of every window
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stopped_q <= 1'b0;
-    end else begin
-      stopped_q <= seq_clk_ctrl.hold && (state_q != CLK_PRE) && (state_q != CLK_CAPTURE)
-          && (pulse_q == '0) && (cg_en_q == '0);
-    end
-  end
-
-  assign clk_seq_status.stopped = stopped_q && seq_clk_ctrl.hold;
+  // Report stopped once no enable is left before the guard register. The
+  // slice's output flop delays the report until the guard has passed the
+  // last enable of every window.
+  assign clk_seq_status.stopped = seq_clk_ctrl.hold && (state_q != CLK_PRE)
+      && (state_q != CLK_CAPTURE) && (pulse_q == '0) && (cg_en_q == '0);
   assign clk_seq_status.drained = (state_q == CLK_READY) && !head_valid && (step_busy_q == '0)
       && (sample_busy_q == '0);
 

@@ -4,24 +4,17 @@ module blh_compactor
   import blh_build_pkg::*;
   import blh_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             cfg_ate,
-    input  logic            [           1:0] cfg_ate_count_log2,
-    input  logic            [NUM_CHAINS-1:0] cfg_chain_mask,
-    input  logic                             clk_comp_sample,
-    input  logic                             clk_comp_misr_en,
-    input  logic                             clk_comp_sig_end,
-    input  logic                             clk_comp_ate_out,
-    input  logic                             clk_comp_first,
-    input  logic                             clk_comp_rerun,
-    input  logic            [INTERVAL_W-1:0] clk_comp_interval,
-    input  logic            [ PATTERN_W-1:0] clk_comp_pattern,
-    input  logic            [NUM_CHAINS-1:0] part_scan_out,
-    input  logic            [NUM_CHAINS-1:0] decomp_comp_mask,
-    output logic                             comp_decomp_mask_take,
-    output blh_comp_lanes_t                  comp_misr_lanes_q1,
-    output blh_ate_beat_t                    comp_up_ate_out_q2
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              cfg_ate,
+    input  logic             [           1:0] cfg_ate_count_log2,
+    input  logic             [NUM_CHAINS-1:0] cfg_chain_mask,
+    input  blh_comp_strobe_t                  clk_comp_strobe,
+    input  logic             [NUM_CHAINS-1:0] part_scan_out,
+    input  logic             [NUM_CHAINS-1:0] decomp_comp_mask,
+    output logic                              comp_decomp_mask_take,
+    output blh_comp_lanes_t                   comp_misr_lanes_q1,
+    output blh_ate_beat_t                     comp_up_ate_out_q2
 );
 
   localparam int unsigned LANES_PER_CHAIN = 3;
@@ -62,21 +55,21 @@ module blh_compactor
       interval_q0 <= '0;
       pattern_q0 <= '0;
     end else begin
-      sample_q0 <= clk_comp_sample;
-      misr_en_q0 <= clk_comp_sample && clk_comp_misr_en;
-      sig_end_q0 <= clk_comp_sample && clk_comp_sig_end;
-      ate_out_q0 <= clk_comp_sample && clk_comp_ate_out;
-      first_q0 <= clk_comp_sample && clk_comp_first;
-      rerun_q0 <= clk_comp_rerun;
-      interval_q0 <= clk_comp_interval;
-      pattern_q0 <= clk_comp_pattern;
+      sample_q0 <= clk_comp_strobe.sample;
+      misr_en_q0 <= clk_comp_strobe.sample && clk_comp_strobe.misr_en;
+      sig_end_q0 <= clk_comp_strobe.sample && clk_comp_strobe.sig_end;
+      ate_out_q0 <= clk_comp_strobe.sample && clk_comp_strobe.ate_out;
+      first_q0 <= clk_comp_strobe.sample && clk_comp_strobe.first;
+      rerun_q0 <= clk_comp_strobe.rerun;
+      interval_q0 <= clk_comp_strobe.interval;
+      pattern_q0 <= clk_comp_strobe.pattern;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       capture_q0 <= '0;
-    end else if (clk_comp_sample) begin
+    end else if (clk_comp_strobe.sample) begin
       capture_q0 <= part_scan_out;
     end
   end

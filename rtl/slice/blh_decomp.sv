@@ -54,7 +54,6 @@ module blh_decomp
   logic data_pop;
   logic discard_pop;
   logic [COUNT_W-1:0] out_credits_q;
-  logic in_credit_q;
   logic unused_signals;
 
   // Input word buffer
@@ -100,17 +99,11 @@ module blh_decomp
   assign discard_pop = !seq_decomp_active && fifo_pop_valid;
   assign fifo_pop_ready = data_pop || mask_pop || discard_pop;
 
-  // Return each credit a cycle after its pop, so a sender that turns a credit
-  // round at once still finds the freed entry.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_credit_q <= 1'b0;
-    end else begin
-      in_credit_q <= fifo_pop_valid && fifo_pop_ready;
-    end
-  end
-
-  assign decomp_up_ate_in_credit = in_credit_q;
+  // Return each credit in the cycle of its pop. The slice's output flop
+  // delays it by a cycle, so a sender that turns a credit round at once
+  // still finds the freed entry, and the credit loop stays within the
+  // buffer depth.
+  assign decomp_up_ate_in_credit = fifo_pop_valid && fifo_pop_ready;
   assign decomp_clk_in_valid = seq_decomp_active && (phase_q == PHASE_DATA) && fifo_pop_valid;
   assign decomp_clk_in_data = fifo_pop_data;
 

@@ -2,7 +2,10 @@
 
 module blh_part_seq
   import blh_pkg::*;
-(
+#(
+    // Cycles the phase reference has travelled from the clock generator
+    parameter int unsigned REF_LATENCY = 0
+) (
     input  logic             clk,
     input  logic             rst_n,
     input  logic             guard_freeze,
@@ -45,6 +48,7 @@ module blh_part_seq
   localparam logic [TIMEOUT_W-1:0] WAIT_COUNT_MAX = '1;
   localparam int unsigned PHASE_W = 2;
   localparam logic [PHASE_W-1:0] PHASE_LAST = '1;
+  localparam logic [PHASE_W-1:0] PHASE_AFTER_REF = PHASE_W'(1 + REF_LATENCY);
   localparam logic [SE_DEPTH_W-1:0] SE_DEPTH_LARGEST = SE_DEPTH_W'(SE_DEPTH_MAX);
 
   seq_state_e state_q;
@@ -124,13 +128,14 @@ module blh_part_seq
   assign state_en = !guard_freeze;
   assign state_change = state_en && (state_d != state_q);
 
-  // Track the reference phase. The counter runs on between marks, so a
-  // missing phase_ref misplaces a clock change but never stalls a wait.
+  // Track the reference phase, moved on by the reference's own latency. The
+  // counter runs on between marks, so a missing phase_ref misplaces a clock
+  // change but never stalls a wait.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q <= '0;
     end else if (phase_ref) begin
-      phase_q <= PHASE_W'(1);
+      phase_q <= PHASE_AFTER_REF;
     end else begin
       phase_q <= phase_q + 1'b1;
     end

@@ -3,11 +3,10 @@
 module blh_pat_seq
   import blh_build_pkg::*;
   import blh_pkg::*;
-#(
-    parameter int unsigned PARTITION = 0
-) (
+(
     input  logic                                 clk,
     input  logic                                 rst_n,
+    input  logic                [    PART_W-1:0] cfg_part_index,
     input  logic                                 cfg_ate,
     input  logic                                 cfg_diag_en,
     input  logic                                 cfg_diag_first_only,
@@ -41,9 +40,11 @@ module blh_pat_seq
 
   localparam int unsigned GOLDEN_DEPTH = 8;
   localparam int unsigned GOLDEN_COUNT_W = $clog2(GOLDEN_DEPTH + 1);
-  localparam int unsigned RECORD_DEPTH = 4;
+  // Eight record slots let a rerun of short patterns keep loading while each
+  // of its records waits a credit round trip
+  localparam int unsigned RECORD_DEPTH = 8;
   localparam int unsigned RECORD_COUNT_W = $clog2(RECORD_DEPTH + 1);
-  localparam int unsigned RECORD_GRACE = 2;
+  localparam int unsigned RECORD_GRACE = FABRIC_ROUND_TRIP;
   localparam int unsigned RECORD_GRACE_W = $clog2(RECORD_GRACE + 1);
   localparam int unsigned RESULT_W = PATTERN_W + 1;
   localparam int unsigned SETTLE_CYCLES = 4;
@@ -75,6 +76,10 @@ module blh_pat_seq
   logic prefetch_request;
   logic [INTERVAL_W-1:0] prefetch_request_entry;
   logic table_reply;
+  logic prefetch_now;
+  logic entry_take;
+  logic entry_valid;
+  blh_table_entry_t entry;
   blh_table_entry_t entry_q;
   logic entry_valid_q;
 
@@ -121,6 +126,7 @@ module blh_pat_seq
   logic record_discard;
   logic abort_now;
   logic record_credit_q;
+  logic record_credit;
   logic record_inflight_q;
   logic [RECORD_GRACE_W-1:0] record_wait_q;
   logic record_late;
@@ -233,8 +239,13 @@ module blh_pat_seq
     end
   end
 
-  assign prefetch_send = prefetch_want_q && !prefetch_outstanding_q;
-  assign table_reply   = down_table_rsp.valid && (down_table_rsp.partition == PART_W'(PARTITION));
+  // Send a new request in its own cycle, and in the cycle the last reply
+  // arrives. The boundary flops add two cycles to the round trip, and this
+  // and the reply bypass below win them back.
+  assign prefetch_now = prefetch_request && !abort_event;
+  assign prefetch_send = (prefetch_want_q || prefetch_now)
+      && (!prefetch_outstanding_q || table_reply);
+  assign table_reply = down_table_rsp.valid && (down_table_rsp.partition == cfg_part_index);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,7 +255,7 @@ module blh_pat_seq
       prefetch_stale_q <= 1'b0;
     end else begin
       if (prefetch_request) begin
-        prefetch_want_q  <= 1'b1;
+        prefetch_want_q  <= !(prefetch_now && prefetch_send);
         prefetch_entry_q <= prefetch_request_entry;
       end else if (prefetch_send) begin
         prefetch_want_q <= 1'b0;
@@ -265,7 +276,16 @@ module blh_pat_seq
     end
   end
 
-  assign pat_up_prefetch = '{valid: prefetch_send, entry: prefetch_entry_q};
+  assign pat_up_prefetch = '{
+          valid: prefetch_send,
+          entry: prefetch_now ? prefetch_request_entry : prefetch_entry_q
+      };
+
+  // Table entry, usable in the cycle its reply arrives
+  assign entry_take = table_reply && !prefetch_stale_q
+      && (down_table_rsp.entry == prefetch_entry_q);
+  assign entry_valid = entry_valid_q || entry_take;
+  assign entry = entry_valid_q ? entry_q : down_table_rsp.data;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -273,11 +293,11 @@ module blh_pat_seq
       entry_valid_q <= 1'b0;
     end else if (run_begin || state_q == PAT_ABORT) begin
       entry_valid_q <= 1'b0;
-    end else if (table_reply && !prefetch_stale_q && (down_table_rsp.entry == prefetch_entry_q)) begin
-      entry_q <= down_table_rsp.data;
-      entry_valid_q <= 1'b1;
     end else if (issue_fire && issue_first_q && !issue_flush_q) begin
       entry_valid_q <= 1'b0;
+    end else if (entry_take) begin
+      entry_q <= down_table_rsp.data;
+      entry_valid_q <= 1'b1;
     end
   end
 
@@ -315,14 +335,14 @@ module blh_pat_seq
 
   // Command issue
   assign issuing = (state_q == PAT_NORMAL) || (state_q == PAT_RERUN);
-  assign issue_last_pattern = issue_first_q ? (entry_q.ctrl.patterns_m1 == '0)
+  assign issue_last_pattern = issue_first_q ? (entry.ctrl.patterns_m1 == '0)
       : (issue_pattern_q == issue_patterns_m1_q);
   assign issue_last_interval = rerun_pass || (issue_interval_q == cfg_num_intervals_m1);
 
   always_comb begin
     issue_ready = clk_seq_cmd_ready && issuing && !rerun_overflow;
     if (issue_first_q && !issue_flush_q) begin
-      issue_ready = issue_ready && entry_valid_q && (cfg_ate || rerun_pass || golden_push_ready);
+      issue_ready = issue_ready && entry_valid && (cfg_ate || rerun_pass || golden_push_ready);
     end
   end
 
@@ -332,10 +352,10 @@ module blh_pat_seq
           cmd: '{
               flush: issue_flush_q,
               reseed: issue_first_q,
-              seed: entry_q.seed,
-              threshold: entry_q.ctrl.hold_threshold,
-              weight_en: entry_q.ctrl.weight_en,
-              tp_en: issue_first_q ? entry_q.ctrl.tp_en : issue_tp_en_q,
+              seed: entry.seed,
+              threshold: entry.ctrl.hold_threshold,
+              weight_en: entry.ctrl.weight_en,
+              tp_en: issue_first_q ? entry.ctrl.tp_en : issue_tp_en_q,
               interval: issue_interval_q,
               pattern: issue_pattern_q,
               sig_end: rerun_pass || issue_last_pattern,
@@ -362,8 +382,8 @@ module blh_pat_seq
     end else if (issue_fire) begin
       pass_start_q <= 1'b0;
       if (issue_first_q && !issue_flush_q) begin
-        issue_patterns_m1_q <= entry_q.ctrl.patterns_m1;
-        issue_tp_en_q <= entry_q.ctrl.tp_en;
+        issue_patterns_m1_q <= entry.ctrl.patterns_m1;
+        issue_tp_en_q <= entry.ctrl.tp_en;
       end
       if (!issue_flush_q) begin
         if (issue_last_pattern) begin
@@ -396,7 +416,7 @@ module blh_pat_seq
       .rst_n     (rst_n),
       .push_valid(golden_push),
       .push_ready(golden_push_ready),
-      .push_data (entry_q.golden),
+      .push_data (entry.golden),
       .pop_valid (golden_pop_valid),
       .pop_ready (golden_pop),
       .pop_data  (seq_misr_golden),
@@ -472,7 +492,7 @@ module blh_pat_seq
   always_comb begin
     record_push_data = '0;
     record_push_data.kind = misr_seq_result.rerun ? RECORD_PATTERN : RECORD_INTERVAL;
-    record_push_data.partition = PART_W'(PARTITION);
+    record_push_data.partition = cfg_part_index;
     record_push_data.interval = misr_seq_result.interval;
     record_push_data.pattern = misr_seq_result.rerun ? misr_seq_result.pattern : '0;
     record_push_data.expected = misr_seq_result.rerun ? '0 : misr_seq_result.expected;
@@ -515,7 +535,8 @@ module blh_pat_seq
   // dropped, which the fabric counts only if it still held the record.
   // Records left when a run stops or aborts are discarded, here and in the
   // fabric.
-  assign record_send = record_head_valid && record_credit_q && !record_discard;
+  assign record_credit = record_credit_q || ctrl.record_credit;
+  assign record_send = record_head_valid && record_credit && !record_discard;
   assign record_late = record_inflight_q && (record_wait_q == RECORD_GRACE_W'(RECORD_GRACE));
   assign record_stalled = record_late && !rerun_pass
       && (clk_seq_status.record_stall || (state_q == PAT_NORMAL_DRAIN));
@@ -533,9 +554,9 @@ module blh_pat_seq
     end
   end
 
-  // Let a record in flight pass a pattern boundary during its first two
-  // cycles only. A later boundary waits for the credit or the drop, so the
-  // stall limit runs from the boundary right after the record was sent.
+  // Let a record in flight pass a pattern boundary for one fabric round trip
+  // only. A later boundary waits for the credit or the drop, so the stall
+  // limit runs from the boundary right after the record was sent.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record_wait_q <= '0;
@@ -566,9 +587,12 @@ module blh_pat_seq
     end
   end
 
+  // A rerun keeps loading while its records wait for credits, held back only
+  // by the queue slots that every load reserves, so the longer credit round
+  // trip does not slow it
   assign pat_up_record = '{valid: record_send, record: record_head};
-  assign seq_clk_ctrl.record_block = (record_late && !rerun_pass)
-      || (record_head_valid && !record_credit_q);
+  assign seq_clk_ctrl.record_block = !rerun_pass && (record_late
+      || (record_head_valid && !record_credit));
 
   // Engine controls and status
   assign seq_clk_ctrl.run = (state_q == PAT_NORMAL) || (state_q == PAT_NORMAL_DRAIN)

@@ -3,14 +3,13 @@
 module blh_slice
   import blh_build_pkg::*;
   import blh_pkg::*;
-#(
-    parameter int unsigned PARTITION = 0
-) (
+(
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic                              por_n,
-    input  logic                              guard_freeze,
-    input  logic                              phase_ref,
+    input  logic            [     PART_W-1:0] top_slice_part_index,
+    input  logic                              fabric_slice_guard_freeze,
+    input  logic                              fabric_slice_phase_ref,
     input  blh_snap_word_t                    fabric_slice_snap_word,
     input  blh_glb_cfg_t                      fabric_slice_glb_cfg,
     input  blh_slice_down_t                   fabric_slice_down,
@@ -26,6 +25,15 @@ module blh_slice
     output logic                              part_quiesce_req,
     input  logic                              part_quiesce_ack
 );
+
+  logic slice_por_n;
+  logic slice_rst_n;
+  logic guard_freeze_q;
+  logic phase_ref_q;
+  blh_snap_word_t snap_word_q;
+  blh_glb_cfg_t glb_cfg_q;
+  blh_slice_down_t down_q;
+  blh_slice_up_t up_d;
 
   logic [RUN_CFG_W-1:0] run_bits_q;
   logic run_write;
@@ -79,14 +87,7 @@ module blh_slice
   logic [NUM_CHANNELS-1:0] clk_prpg_inject;
   logic [NUM_CHAINS-1:0] prpg_part_scan_in;
 
-  logic clk_comp_sample;
-  logic clk_comp_misr_en;
-  logic clk_comp_sig_end;
-  logic clk_comp_ate_out;
-  logic clk_comp_first;
-  logic clk_comp_rerun;
-  logic [INTERVAL_W-1:0] clk_comp_interval;
-  logic [PATTERN_W-1:0] clk_comp_pattern;
+  blh_comp_strobe_t clk_comp_strobe;
   blh_comp_lanes_t comp_misr_lanes_q1;
   blh_ate_beat_t comp_up_ate_out_q2;
 
@@ -98,17 +99,54 @@ module blh_slice
   blh_prefetch_req_t pat_up_prefetch;
   blh_record_msg_t pat_up_record;
 
-  // Run registers, written only by this partition's snapshot
-  assign run_write = fabric_slice_snap_word.valid
-      && (fabric_slice_snap_word.partition == PART_W'(PARTITION));
+  // Synchronize both resets at the slice
+  blh_reset_sync u_por_sync (
+      .clk        (clk),
+      .async_rst_n(por_n),
+      .sync_rst_n (slice_por_n)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  blh_reset_sync u_warm_sync (
+      .clk        (clk),
+      .async_rst_n(rst_n),
+      .sync_rst_n (slice_rst_n)
+  );
+
+  // Register the freeze on power-on reset only, so a warm reset never thaws
+  // the guard it is meant to freeze
+  always_ff @(posedge clk or negedge slice_por_n) begin
+    if (!slice_por_n) begin
+      guard_freeze_q <= 1'b1;
+    end else begin
+      guard_freeze_q <= fabric_slice_guard_freeze;
+    end
+  end
+
+  // Register every other fabric input
+  always_ff @(posedge clk or negedge slice_rst_n) begin
+    if (!slice_rst_n) begin
+      phase_ref_q <= 1'b0;
+      snap_word_q <= '0;
+      glb_cfg_q   <= '0;
+      down_q      <= '0;
+    end else begin
+      phase_ref_q <= fabric_slice_phase_ref;
+      snap_word_q <= fabric_slice_snap_word;
+      glb_cfg_q   <= fabric_slice_glb_cfg;
+      down_q      <= fabric_slice_down;
+    end
+  end
+
+  // Run registers, written only by this partition's snapshot
+  assign run_write = snap_word_q.valid && (snap_word_q.partition == top_slice_part_index);
+
+  always_ff @(posedge clk or negedge slice_rst_n) begin
+    if (!slice_rst_n) begin
       run_bits_q <= '0;
     end else if (run_write) begin
-      for (int unsigned position = 0; position < RUN_CFG_W; position++) begin
-        if (position / DATA_W == int'(fabric_slice_snap_word.index)) begin
-          run_bits_q[position] <= fabric_slice_snap_word.data[position%DATA_W];
+      for (int unsigned bit_index = 0; bit_index < RUN_CFG_W; bit_index++) begin
+        if (bit_index / DATA_W == int'(snap_word_q.index)) begin
+          run_bits_q[bit_index] <= snap_word_q.data[bit_index%DATA_W];
         end
       end
     end
@@ -117,14 +155,16 @@ module blh_slice
   assign run_cfg = blh_run_cfg_t'(run_bits_q);
 
   // Partition sequencer and guard
-  blh_part_seq part_seq (
+  blh_part_seq #(
+      .REF_LATENCY(FABRIC_ONE_WAY)
+  ) part_seq (
       .clk             (clk),
-      .rst_n           (rst_n),
-      .guard_freeze    (guard_freeze),
-      .phase_ref       (phase_ref),
-      .glb_cfg         (fabric_slice_glb_cfg),
+      .rst_n           (slice_rst_n),
+      .guard_freeze    (guard_freeze_q),
+      .phase_ref       (phase_ref_q),
+      .glb_cfg         (glb_cfg_q),
       .run_cfg         (run_cfg),
-      .ctrl            (fabric_slice_down.ctrl),
+      .ctrl            (down_q.ctrl),
       .part_reset_done (part_reset_done),
       .part_quiesce_ack(part_quiesce_ack),
       .guard_seq_state (guard_seq_state),
@@ -140,8 +180,8 @@ module blh_slice
 
   blh_part_guard part_guard (
       .clk            (clk),
-      .por_n          (por_n),
-      .guard_freeze   (guard_freeze),
+      .por_n          (slice_por_n),
+      .guard_freeze   (guard_freeze_q),
       .seq_guard_ctrl (seq_guard_ctrl),
       .seq_guard_flags(seq_guard_flags),
       .part_ctrl      (part_ctrl),
@@ -159,18 +199,17 @@ module blh_slice
       };
 
   // Pattern sequencer
-  blh_pat_seq #(
-      .PARTITION(PARTITION)
-  ) pat_seq (
+  blh_pat_seq pat_seq (
       .clk                      (clk),
-      .rst_n                    (rst_n),
+      .rst_n                    (slice_rst_n),
+      .cfg_part_index           (top_slice_part_index),
       .cfg_ate                  (run_cfg.mode),
       .cfg_diag_en              (run_cfg.diag_en),
       .cfg_diag_first_only      (run_cfg.diag_first_only),
       .cfg_num_intervals_m1     (run_cfg.num_intervals_m1),
-      .glb_cfg                  (fabric_slice_glb_cfg),
-      .ctrl                     (fabric_slice_down.ctrl),
-      .down_table_rsp           (fabric_slice_down.table_rsp),
+      .glb_cfg                  (glb_cfg_q),
+      .ctrl                     (down_q.ctrl),
+      .down_table_rsp           (down_q.table_rsp),
       .pat_up_prefetch          (pat_up_prefetch),
       .pat_up_record            (pat_up_record),
       .seq_scan_start           (seq_scan_start),
@@ -196,10 +235,12 @@ module blh_slice
   );
 
   // Clock controller
-  blh_clk_ctrl clk_ctrl (
+  blh_clk_ctrl #(
+      .REF_LATENCY(FABRIC_ONE_WAY)
+  ) clk_ctrl (
       .clk                  (clk),
-      .rst_n                (rst_n),
-      .phase_ref            (phase_ref),
+      .rst_n                (slice_rst_n),
+      .phase_ref            (phase_ref_q),
       .cfg_ate              (run_cfg.mode),
       .cfg_divider_m1       (run_cfg.divider_m1),
       .cfg_ratio            (run_cfg.ratio),
@@ -228,14 +269,7 @@ module blh_slice
       .clk_prpg_threshold   (clk_prpg_threshold),
       .clk_prpg_weight_en   (clk_prpg_weight_en),
       .clk_prpg_inject      (clk_prpg_inject),
-      .clk_comp_sample      (clk_comp_sample),
-      .clk_comp_misr_en     (clk_comp_misr_en),
-      .clk_comp_sig_end     (clk_comp_sig_end),
-      .clk_comp_ate_out     (clk_comp_ate_out),
-      .clk_comp_first       (clk_comp_first),
-      .clk_comp_rerun       (clk_comp_rerun),
-      .clk_comp_interval    (clk_comp_interval),
-      .clk_comp_pattern     (clk_comp_pattern),
+      .clk_comp_strobe      (clk_comp_strobe),
       .clk_seq_scan_en      (clk_seq_scan_en),
       .clk_seq_tp_en        (clk_seq_tp_en),
       .clk_seq_cg_en        (clk_seq_cg_en),
@@ -245,7 +279,7 @@ module blh_slice
   // Pattern generator
   blh_prpg prpg (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (slice_rst_n),
       .seq_prpg_active   (seq_unit_active),
       .cfg_ate           (run_cfg.mode),
       .cfg_ate_count_log2(run_cfg.ate_group_count_log2),
@@ -264,13 +298,13 @@ module blh_slice
   // Decompressor
   blh_decomp decomp (
       .clk                    (clk),
-      .rst_n                  (rst_n),
+      .rst_n                  (slice_rst_n),
       .seq_decomp_active      (seq_decomp_active),
       .cfg_ate_count_log2     (run_cfg.ate_group_count_log2),
       .cfg_ate_init_cycles    (run_cfg.ate_init_cycles),
       .cfg_chain_len_m1       (run_cfg.chain_len_m1),
-      .down_ate_in            (fabric_slice_down.ate_in),
-      .down_ate_out_credit    (fabric_slice_down.ate_out_credit),
+      .down_ate_in            (down_q.ate_in),
+      .down_ate_out_credit    (down_q.ate_out_credit),
       .decomp_up_ate_in_credit(decomp_up_ate_in_credit),
       .decomp_clk_in_valid    (decomp_clk_in_valid),
       .decomp_clk_in_data     (decomp_clk_in_data),
@@ -286,18 +320,11 @@ module blh_slice
   // Compactor
   blh_compactor compactor (
       .clk                  (clk),
-      .rst_n                (rst_n),
+      .rst_n                (slice_rst_n),
       .cfg_ate              (run_cfg.mode),
       .cfg_ate_count_log2   (run_cfg.ate_group_count_log2),
       .cfg_chain_mask       (run_cfg.chain_mask),
-      .clk_comp_sample      (clk_comp_sample),
-      .clk_comp_misr_en     (clk_comp_misr_en),
-      .clk_comp_sig_end     (clk_comp_sig_end),
-      .clk_comp_ate_out     (clk_comp_ate_out),
-      .clk_comp_first       (clk_comp_first),
-      .clk_comp_rerun       (clk_comp_rerun),
-      .clk_comp_interval    (clk_comp_interval),
-      .clk_comp_pattern     (clk_comp_pattern),
+      .clk_comp_strobe      (clk_comp_strobe),
       .part_scan_out        (part_scan_out),
       .decomp_comp_mask     (decomp_comp_mask),
       .comp_decomp_mask_take(comp_decomp_mask_take),
@@ -308,7 +335,7 @@ module blh_slice
   // MISR
   blh_misr misr (
       .clk                  (clk),
-      .rst_n                (rst_n),
+      .rst_n                (slice_rst_n),
       .seq_misr_active      (seq_unit_active),
       .comp_misr_lanes_q1   (comp_misr_lanes_q1),
       .seq_misr_golden      (seq_misr_golden),
@@ -327,7 +354,7 @@ module blh_slice
   assign part_quiesce_req = part_ctrl.quiesce_req;
 
   // Status and messages to the fabric
-  assign slice_fabric_up.status = '{
+  assign up_d.status = '{
           busy: seq_status.busy,
           out_of_service: seq_status.out_of_service,
           guarded: seq_status.guarded,
@@ -343,9 +370,19 @@ module blh_slice
           ate_group_count_log2: run_cfg.ate_group_count_log2,
           done: seq_status.done
       };
-  assign slice_fabric_up.prefetch = pat_up_prefetch;
-  assign slice_fabric_up.record = pat_up_record;
-  assign slice_fabric_up.ate_out = comp_up_ate_out_q2;
-  assign slice_fabric_up.ate_in_credit = decomp_up_ate_in_credit;
+  assign up_d.prefetch = pat_up_prefetch;
+  assign up_d.record = pat_up_record;
+  assign up_d.ate_out = comp_up_ate_out_q2;
+  assign up_d.ate_in_credit = decomp_up_ate_in_credit;
+
+  // Drive the fabric from the boundary flop, which resets to guarded and
+  // recovering like every fabric stage behind it
+  always_ff @(posedge clk or negedge slice_rst_n) begin
+    if (!slice_rst_n) begin
+      slice_fabric_up <= SLICE_UP_RESET;
+    end else begin
+      slice_fabric_up <= up_d;
+    end
+  end
 
 endmodule

@@ -6,6 +6,7 @@ module blh_misr_seq_pair
 (
     input  logic                                 clk,
     input  logic                                 rst_n,
+    input  logic                [    PART_W-1:0] cfg_part_index,
     input  logic                                 cfg_ate,
     input  logic                                 cfg_diag_en,
     input  logic                                 cfg_diag_first_only,
@@ -42,6 +43,7 @@ module blh_misr_seq_pair
   blh_pat_seq pat_seq (
       .clk                      (clk),
       .rst_n                    (rst_n),
+      .cfg_part_index           (cfg_part_index),
       .cfg_ate                  (cfg_ate),
       .cfg_diag_en              (cfg_diag_en),
       .cfg_diag_first_only      (cfg_diag_first_only),

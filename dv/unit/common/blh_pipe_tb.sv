@@ -7,12 +7,14 @@ module blh_pipe_tb;
   localparam int unsigned CYCLES = 5000;
   localparam int unsigned DEEP = 3;
   localparam int unsigned SYNC_DEEP = 3;
+  localparam int unsigned SAFE_DEEP = 2;
 
   logic clk;
   logic rst_n;
   blh_slice_status_t status_in;
   blh_slice_status_t status_one;
   blh_slice_status_t status_deep;
+  blh_slice_status_t status_safe;
   logic bit_in;
   logic bit_sync2;
   logic bit_sync3;
@@ -48,6 +50,17 @@ module blh_pipe_tb;
       .pipe_out(status_deep)
   );
 
+  blh_pipe #(
+      .STAGES     (SAFE_DEEP),
+      .data_t     (blh_slice_status_t),
+      .RESET_VALUE(SLICE_STATUS_RESET)
+  ) pipe_safe (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .pipe_in (status_in),
+      .pipe_out(status_safe)
+  );
+
   blh_sync sync_default (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -77,9 +90,10 @@ module blh_pipe_tb;
   end
 
   // Expected output of a delay line, or its reset value while history is short
-  function automatic blh_slice_status_t status_after(input int unsigned stages);
+  function automatic blh_slice_status_t status_after(input int unsigned stages,
+                                                     input blh_slice_status_t reset_value);
     if (cycles_since_reset < int'(stages)) begin
-      return '0;
+      return reset_value;
     end
     return status_history[stages-1];
   endfunction
@@ -89,6 +103,15 @@ module blh_pipe_tb;
       return reset_value;
     end
     return bit_history[stages-1];
+  endfunction
+
+  // Status that shows a slice as guarded and recovering, everything else clear
+  function automatic blh_slice_status_t status_not_free();
+    blh_slice_status_t status;
+    status = '0;
+    status.guarded = 1'b1;
+    status.recovering = 1'b1;
+    return status;
   endfunction
 
   // Record inputs at each edge
@@ -117,9 +140,18 @@ module blh_pipe_tb;
     if (checking) begin
       checks++;
     end
-    if (checking && (status_one !== status_after(1) || status_deep !== status_after(DEEP))) begin
+    if (checking && (status_one !== status_after(
+            1, '0
+        ) || status_deep !== status_after(
+            DEEP, '0
+        ))) begin
       $display("ERROR at %0t: pipeline outputs %h %h, expected %h %h", $time, status_one,
-               status_deep, status_after(1), status_after(DEEP));
+               status_deep, status_after(1, '0), status_after(DEEP, '0));
+      errors++;
+    end
+    if (checking && status_safe !== status_after(SAFE_DEEP, status_not_free())) begin
+      $display("ERROR at %0t: pipeline with a set reset value gives %h, expected %h", $time,
+               status_safe, status_after(SAFE_DEEP, status_not_free()));
       errors++;
     end
     if (checking && (bit_sync2 !== bit_after(

@@ -5,8 +5,8 @@ module blh_reset_ctrl_tb;
   localparam int unsigned HALF_PERIOD = 5;
   localparam int unsigned PERIOD = 2 * HALF_PERIOD;
   localparam int unsigned PULSES = 3000;
-  localparam int unsigned FREEZE_LEAD = 2;
-  localparam int unsigned FREEZE_TRAIL = 4;
+  localparam int unsigned FREEZE_LEAD = blh_pkg::RESET_FREEZE_LEAD;
+  localparam int unsigned FREEZE_TRAIL = blh_pkg::RESET_FREEZE_TRAIL;
 
   logic clk;
   logic por_n;
@@ -31,7 +31,10 @@ module blh_reset_ctrl_tb;
   int pulses_in_lead;
   int por_pulses;
 
-  blh_reset_ctrl dut (
+  blh_reset_ctrl #(
+      .FREEZE_LEAD (FREEZE_LEAD),
+      .FREEZE_TRAIL(FREEZE_TRAIL)
+  ) dut (
       .clk         (clk),
       .por_n       (por_n),
       .rst_n       (rst_n),
@@ -50,7 +53,7 @@ module blh_reset_ctrl_tb;
       model_sync_first = 1'b0;
       model_sync_last = 1'b0;
       model_core_rst_n = 1'b0;
-      model_freeze = 1'b0;
+      model_freeze = 1'b1;
       model_leading = 1'b0;
       model_lead = 0;
       model_trail = 0;
@@ -98,11 +101,11 @@ module blh_reset_ctrl_tb;
     end
   end
 
-  // Check the asynchronous clear one step after power-on reset asserts
+  // Check the core reset and the freeze one step after power-on reset asserts
   always @(negedge por_n) begin
     #1;
-    if (guard_freeze !== 1'b0 || core_rst_n !== 1'b0) begin
-      $display("ERROR at %0t: por_n did not clear the outputs at once", $time);
+    if (guard_freeze !== 1'b1 || core_rst_n !== 1'b0) begin
+      $display("ERROR at %0t: por_n did not reset the core behind a freeze at once", $time);
       errors++;
     end
   end
@@ -172,6 +175,7 @@ module blh_reset_ctrl_tb;
     #(20 * PERIOD);
 
     // Judge the run
+    $display("freeze lead %0d, trail %0d", FREEZE_LEAD, FREEZE_TRAIL);
     $display(
         "%0d warm resets, %0d re-asserted in the trailing freeze, %0d pulses in the lead, %0d power-on resets",
         warm_resets, reassert_in_trail, pulses_in_lead, por_pulses);

@@ -6,7 +6,7 @@ module blh_part_seq_tb;
   // Abort-to-reset budget at the ports, and what the central units and the
   // fabric use of it before the sequencer sees the abort
   localparam int unsigned ABORT_LIMIT = 64;
-  localparam int unsigned ABORT_TRANSIT = 3 + 2 * blh_build_pkg::FABRIC_STAGES;
+  localparam int unsigned ABORT_TRANSIT = 3 + blh_pkg::FABRIC_ROUND_TRIP;
   localparam int unsigned SEQ_ABORT_LIMIT = ABORT_LIMIT - ABORT_TRANSIT;
   localparam int unsigned QUIESCE_LIMIT = 64;
   localparam int unsigned DONE_WAIT = 3000;
@@ -253,7 +253,9 @@ module blh_part_seq_tb;
     prev_ctrl = part_ctrl;
     prev_ack = part_quiesce_ack;
     prev_done = part_reset_done;
-    prev_freeze = guard_freeze;
+    // The reset controller holds the freeze through power-on reset, so a
+    // freeze that outlasts por_n starts when por_n releases
+    prev_freeze = guard_freeze && por_n;
     prev_phase_ref = phase_ref;
     prev_out_of_service = guard_seq_state.flags.out_of_service;
     reference_age = phase_ref ? 0 : reference_age + 1;

@@ -40,6 +40,7 @@ module blh_clk_ctrl_tb;
   logic prpg_step;
   logic prpg_flush;
   logic prpg_reseed;
+  blh_comp_strobe_t strobe;
   logic sample;
   logic sample_misr_en;
   logic sample_sig_end;
@@ -111,19 +112,18 @@ module blh_clk_ctrl_tb;
       .clk_prpg_threshold   (),
       .clk_prpg_weight_en   (),
       .clk_prpg_inject      (),
-      .clk_comp_sample      (sample),
-      .clk_comp_misr_en     (sample_misr_en),
-      .clk_comp_sig_end     (sample_sig_end),
-      .clk_comp_ate_out     (),
-      .clk_comp_first       (),
-      .clk_comp_rerun       (),
-      .clk_comp_interval    (sample_interval),
-      .clk_comp_pattern     (sample_pattern),
+      .clk_comp_strobe      (strobe),
       .clk_seq_scan_en      (seq_scan_en),
       .clk_seq_tp_en        (seq_tp_en),
       .clk_seq_cg_en        (seq_cg_en),
       .clk_seq_status       (run_status)
   );
+
+  assign sample = strobe.sample;
+  assign sample_misr_en = strobe.misr_en;
+  assign sample_sig_end = strobe.sig_end;
+  assign sample_interval = strobe.interval;
+  assign sample_pattern = strobe.pattern;
 
   // Pattern command bus
   assign cmd = '{

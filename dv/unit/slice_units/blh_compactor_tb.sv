@@ -21,6 +21,7 @@ module blh_compactor_tb;
   logic [INTERVAL_W-1:0] interval;
   logic [PATTERN_W-1:0] pattern;
   logic [NUM_CHAINS-1:0] scan_out;
+  blh_comp_strobe_t strobe;
   logic [NUM_CHAINS-1:0] next_mask;
   logic mask_take;
   logic valid_q1;
@@ -52,20 +53,24 @@ module blh_compactor_tb;
   int beat_checks;
   int signature_checks;
 
+  assign strobe = '{
+          sample : sample,
+          misr_en: misr_en,
+          sig_end: sig_end,
+          ate_out: ate_out,
+          first: first,
+          rerun: rerun,
+          interval: interval,
+          pattern: pattern
+      };
+
   blh_compactor compactor (
       .clk                  (clk),
       .rst_n                (rst_n),
       .cfg_ate              (cfg_ate),
       .cfg_ate_count_log2   (cfg_ate_count_log2),
       .cfg_chain_mask       (cfg_chain_mask),
-      .clk_comp_sample      (sample),
-      .clk_comp_misr_en     (misr_en),
-      .clk_comp_sig_end     (sig_end),
-      .clk_comp_ate_out     (ate_out),
-      .clk_comp_first       (first),
-      .clk_comp_rerun       (rerun),
-      .clk_comp_interval    (interval),
-      .clk_comp_pattern     (pattern),
+      .clk_comp_strobe      (strobe),
       .part_scan_out        (scan_out),
       .decomp_comp_mask     (next_mask),
       .comp_decomp_mask_take(mask_take),

@@ -3,6 +3,8 @@
   logic clk;
   logic rst_n;
   logic phase_ref;
+  logic guard_freeze;
+  logic [3:0] thaw_count;
   blh_snap_word_t snap_word;
   blh_glb_cfg_t glb_cfg;
   blh_slice_down_t down;
@@ -28,35 +30,47 @@
   blh_prpg_model prpg_model = new();
   blh_compactor_model compactor_model = new();
 
-  blh_slice #(
-      .PARTITION(PART)
-  ) dut (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .por_n                 (rst_n),
-      .guard_freeze          (1'b0),
-      .phase_ref             (phase_ref),
-      .fabric_slice_snap_word(snap_word),
-      .fabric_slice_glb_cfg  (glb_cfg),
-      .fabric_slice_down     (down),
-      .slice_fabric_up       (up),
-      .part_scan_in          (scan_in),
-      .part_scan_out         (scan_out),
-      .part_scan_en          (scan_en),
-      .part_tp_en            (tp_en),
-      .part_cg_en            (cg_en),
-      .part_clamp            (clamp),
-      .part_reset_req        (reset_req),
-      .part_reset_done       (reset_done),
-      .part_quiesce_req      (quiesce_req),
-      .part_quiesce_ack      (quiesce_ack)
+  blh_slice dut (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .por_n                    (rst_n),
+      .top_slice_part_index     (PART_W'(PART)),
+      .fabric_slice_guard_freeze(guard_freeze),
+      .fabric_slice_phase_ref   (phase_ref),
+      .fabric_slice_snap_word   (snap_word),
+      .fabric_slice_glb_cfg     (glb_cfg),
+      .fabric_slice_down        (down),
+      .slice_fabric_up          (up),
+      .part_scan_in             (scan_in),
+      .part_scan_out            (scan_out),
+      .part_scan_en             (scan_en),
+      .part_tp_en               (tp_en),
+      .part_cg_en               (cg_en),
+      .part_clamp               (clamp),
+      .part_reset_req           (reset_req),
+      .part_reset_done          (reset_done),
+      .part_quiesce_req         (quiesce_req),
+      .part_quiesce_ack         (quiesce_ack)
   );
 
   initial clk = 1'b0;
   always #5 clk = !clk;
 
   always @(posedge clk) cycle <= cycle + 1;
-  always @(negedge clk) phase_ref <= (cycle % 4 == 0);
+  // Send the reference through as many stages as the fabric has
+  always @(negedge clk) phase_ref <= ((cycle + 4 - int'(FABRIC_STAGES % 4)) % 4 == 0);
+
+  // Thaw the guard after the reset, with the margin the reset controller
+  // keeps at the slice flops
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      thaw_count <= '0;
+    end else if (thaw_count != '1) begin
+      thaw_count <= thaw_count + 1'b1;
+    end
+  end
+
+  assign guard_freeze = (thaw_count < 4'(SLICE_FREEZE_TRAIL + RESET_SYNC_STAGES));
 
   // Answer quiesce after 4 cycles and reset after 6
   always @(posedge clk or negedge rst_n) begin

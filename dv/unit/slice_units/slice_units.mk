@@ -9,6 +9,7 @@ SLICE_UNITS_OUT ?= build/slice_units
 
 SLICE_UNITS_SRC = rtl/blh_pkg.sv \
 	rtl/common/blh_sync.sv \
+	rtl/common/blh_reset_sync.sv \
 	rtl/common/blh_fifo.sv \
 	rtl/common/blh_pipe.sv \
 	rtl/slice/blh_part_seq.sv \
@@ -23,6 +24,7 @@ SLICE_UNITS_SRC = rtl/blh_pkg.sv \
 	rtl/chk/blh_fifo_chk.sv \
 	rtl/chk/blh_common_binds.sv \
 	rtl/chk/blh_slice_chk.sv \
+	rtl/chk/blh_slice_reset_chk.sv \
 	rtl/chk/blh_slice_binds.sv
 
 # Reference model and shared plumbing of the testbenches
