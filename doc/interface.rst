@@ -24,6 +24,7 @@ Clock domains per partition ``D``  4             2
 ATE channels each way              32            8
 ATE channel groups ``G`` (8 each)  4             1
 Fabric stages each way             2             1
+Central unit to slice round trip   6 cycles      4 cycles
 Test-point enables                 8             8
 Intervals per run                  1 to 16       1 to 16
 Patterns per interval              1 to 4,096    1 to 4,096
@@ -62,10 +63,27 @@ Warm reset
 
 ``rst_n`` may fall at any time relative to ``clk``, and ``clk`` must keep
 running while it is low. Its assertion is synchronized to ``clk`` (two
-cycles). The guard then freezes every partition-facing output, and two cycles
-later the internal warm reset asserts. On release, the internal reset lifts
-two to three cycles after ``rst_n`` rises and the guard unfreezes four cycles
-after that. During the whole frozen period:
+cycles), and the central reset controller then freezes the guard. The freeze
+reaches the guard of each slice through the fabric like any other control,
+and the internal warm reset asserts, in the central units and every slice at
+once, only after every guard holds its outputs. On release, the internal
+reset lifts in the central units two to three cycles after ``rst_n`` rises.
+Each slice's own reset synchronizer releases the slice later, and its guard
+unfreezes after that. The steps are counted in ``clk`` cycles from the
+controller's freeze, or from the release of the central units:
+
+=============================================== ===== =====
+Step                                            Large Small
+=============================================== ===== =====
+Guard holds the outputs, after the freeze       3     2
+Internal warm reset asserts, after the freeze   5     4
+Slices leave reset, after the central release   2     2
+Guard releases the outputs, after the release   6     6
+=============================================== ===== =====
+
+After ``por_n`` the guard stays frozen, and the internal reset asserted,
+until ``rst_n`` is high and the release steps above have run. During the
+whole frozen period:
 
 * a partition that is not out of service keeps its mission values,
 * an out-of-service partition keeps ``clamp``, ``reset_req``,
@@ -75,7 +93,7 @@ after that. During the whole frozen period:
 
 While the internal warm reset is asserted, ``sm_done``, ``sm_fault_valid``,
 ``irq``, every ``ate_out_valid`` and every ``ate_in_ready`` are 0. A run end
-or an ATE beat in the two frozen cycles before the internal reset is the last
+or an ATE beat in the frozen cycles before the internal reset is the last
 one of that run.
 
 After release, the partition sequencer of every out-of-service partition
@@ -91,6 +109,27 @@ run it ended has no requester left. A partition whose faulted flag was set
 before the warm reset stays faulted. While a partition is recovering or
 faulted, no run is admitted to it. Every other register, the scheduler state
 and the fail log return to their reset values.
+
+Slices and the round trip
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each partition has its own slice, which holds the partition's sequencers and
+drives the partition ports from its guard. Every signal between a central
+unit (Access, the scheduler or Diag) and a slice passes the fabric's stages
+and a flop at each edge of the slice. An answer from a slice therefore
+reaches a central unit no sooner than one round trip after the request left
+it (see `Builds`_). ``phase_ref`` travels with the fabric's control stages, so every
+slice sees it equally late and counts its phase from it. Aborts, holds,
+resumes, table prefetches, fail-record credits and ATE credits all pay the
+round trip, and the bounds in this document include it.
+
+Each slice synchronizes ``por_n`` and the internal warm reset on its own, so
+a slice leaves reset after the central units (see `Warm reset`_). The guarded and
+recovering status that the scheduler reads resets to set in every fabric
+stage and in the slice's output flop. After any reset a partition is
+therefore not admitted before its slice's own status has arrived, and for up
+to one round trip after the internal reset lifts, bits 4 and 5 of the
+partition's ``STATUS`` register read 1.
 
 Ports
 -----
