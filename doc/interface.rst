@@ -63,23 +63,12 @@ Warm reset
 
 ``rst_n`` may fall at any time relative to ``clk``, and ``clk`` must keep
 running while it is low. Its assertion is synchronized to ``clk`` (two
-cycles), and the central reset controller then freezes the guard. The freeze
-reaches the guard of each slice through the fabric like any other control,
-and the internal warm reset asserts, in the central units and every slice at
-once, only after every guard holds its outputs. On release, the internal
-reset lifts in the central units two to three cycles after ``rst_n`` rises.
-Each slice's own reset synchronizer releases the slice later, and its guard
-unfreezes after that. The steps are counted in ``clk`` cycles from the
-controller's freeze, or from the release of the central units:
-
-=============================================== ===== =====
-Step                                            Large Small
-=============================================== ===== =====
-Guard holds the outputs, after the freeze       3     2
-Internal warm reset asserts, after the freeze   5     4
-Slices leave reset, after the central release   2     2
-Guard releases the outputs, after the release   6     6
-=============================================== ===== =====
+cycles). The guard then freezes every partition-facing output, and two cycles
+later the internal warm reset asserts, in the central units and in every
+slice at once. On release, the internal reset of the central units lifts two
+to three cycles after ``rst_n`` rises. Each slice's own reset synchronizer
+releases the slice two cycles after that, and the guard unfreezes four
+cycles after the slice's release.
 
 After ``por_n`` the guard stays frozen, and the internal reset asserted,
 until ``rst_n`` is high and the release steps above have run. During the
@@ -118,18 +107,18 @@ drives the partition ports from its guard. Every signal between a central
 unit (Access, the scheduler or Diag) and a slice passes the fabric's stages
 and a flop at each edge of the slice. An answer from a slice therefore
 reaches a central unit no sooner than one round trip after the request left
-it (see `Builds`_). ``phase_ref`` travels with the fabric's control stages, so every
-slice sees it equally late and counts its phase from it. Aborts, holds,
-resumes, table prefetches, fail-record credits and ATE credits all pay the
-round trip, and the bounds in this document include it.
+it (see `Builds`_). ``phase_ref`` travels with the fabric's control stages,
+so every slice sees it equally late and counts its phase from it. Aborts,
+holds, resumes, table prefetches, fail-record credits and ATE credits all
+pay the round trip, and the bounds in this document include it.
 
 Each slice synchronizes ``por_n`` and the internal warm reset on its own, so
-a slice leaves reset after the central units (see `Warm reset`_). The guarded and
-recovering status that the scheduler reads resets to set in every fabric
-stage and in the slice's output flop. After any reset a partition is
-therefore not admitted before its slice's own status has arrived, and for up
-to one round trip after the internal reset lifts, bits 4 and 5 of the
-partition's ``STATUS`` register read 1.
+a slice leaves reset after the central units (see `Warm reset`_). The
+guarded and recovering status that the scheduler reads resets to set in
+every fabric stage and in the slice's output flop. After any reset a
+partition is therefore not admitted before its slice's own status has
+arrived, and for up to one round trip after the internal reset lifts, bits 4
+and 5 of the partition's ``STATUS`` register read 1.
 
 Ports
 -----

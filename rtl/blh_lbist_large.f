@@ -2,6 +2,7 @@ rtl/build/large/blh_build_pkg.sv
 rtl/blh_pkg.sv
 rtl/access/blh_access_pkg.sv
 rtl/common/blh_sync.sv
+rtl/common/blh_sync_hold.sv
 rtl/common/blh_reset_sync.sv
 rtl/common/blh_reset_ctrl.sv
 rtl/common/blh_pipe.sv

@@ -22,16 +22,14 @@ package blh_pkg;
   // One way from a central flop to the first slice logic, fabric stages and boundary flop
   localparam int unsigned FABRIC_ONE_WAY = FABRIC_ROUND_TRIP / 2;
 
-  // Warm reset margins at the slice's flops, and their counts at the reset controller. The
-  // freeze reaches the guard one way through the fabric, and the release reaches the slice
-  // flops through the slice's own reset synchronizer.
+  // Warm reset margins at the slice's flops, and the counts at the reset controller that give
+  // them. The controller's freeze flop leads its count by the cycle that the slice's boundary
+  // flop takes, and the release reaches the slice flops through the slice's own synchronizer.
   localparam int unsigned RESET_SYNC_STAGES = 2;
   localparam int unsigned SLICE_FREEZE_LEAD = 2;
   localparam int unsigned SLICE_FREEZE_TRAIL = 4;
-  localparam int unsigned RESET_FREEZE_LEAD = SLICE_FREEZE_LEAD + FABRIC_ONE_WAY;
-  localparam int unsigned RESET_FREEZE_TRAIL =
-      (SLICE_FREEZE_TRAIL + RESET_SYNC_STAGES > FABRIC_ONE_WAY + 1)
-      ? SLICE_FREEZE_TRAIL + RESET_SYNC_STAGES - FABRIC_ONE_WAY : 1;
+  localparam int unsigned RESET_FREEZE_LEAD = SLICE_FREEZE_LEAD;
+  localparam int unsigned RESET_FREEZE_TRAIL = SLICE_FREEZE_TRAIL + RESET_SYNC_STAGES - 1;
 
   // Fixed sizes
   localparam int unsigned NUM_TP = 8;

@@ -84,7 +84,7 @@ class blh_slice_env;
     vif.por_n = 1'b1;
     wait_cycles(3);
     vif.rst_n = 1'b1;
-    wait_cycles(RESET_FREEZE_TRAIL + FABRIC_STAGES);
+    wait_cycles(RESET_FREEZE_TRAIL);
     vif.guard_freeze = 1'b0;
   endtask
 

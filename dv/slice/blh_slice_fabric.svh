@@ -321,16 +321,14 @@ class blh_slice_fabric;
     return warm_reset_request || reset_phase != 0;
   endfunction
 
-  // Follow the reset controller's sequence as the slice's ports see it. The
-  // freeze passes the fabric's stages and rst_n does not, so at the ports the
-  // freeze leads by the controller's lead less those stages and trails by
-  // its trail plus them.
+  // Follow the reset controller's sequence. Its freeze flop rises a cycle
+  // before the lead count starts, and falls the trail after rst_n rises.
   protected function void step_reset(longint now);
     if (warm_reset_request && reset_phase == 0) begin
       warm_reset_request = 0;
       vif.guard_freeze = 1'b1;
       reset_phase = 1;
-      reset_next = now + longint'(RESET_FREEZE_LEAD - FABRIC_STAGES);
+      reset_next = now + longint'(RESET_FREEZE_LEAD + 1);
     end else if (reset_phase == 1 && now >= reset_next) begin
       vif.rst_n   = 1'b0;
       reset_phase = 2;
@@ -338,7 +336,7 @@ class blh_slice_fabric;
     end else if (reset_phase == 2 && now >= reset_next) begin
       vif.rst_n   = 1'b1;
       reset_phase = 3;
-      reset_next  = now + longint'(RESET_FREEZE_TRAIL + FABRIC_STAGES);
+      reset_next  = now + longint'(RESET_FREEZE_TRAIL);
     end else if (reset_phase == 3 && now >= reset_next) begin
       vif.guard_freeze = 1'b0;
       reset_phase = 0;

@@ -42,26 +42,26 @@ module blh_slice_tb;
   end
 
   blh_slice dut (
-      .clk                      (clk),
-      .rst_n                    (vif.rst_n),
-      .por_n                    (vif.por_n),
-      .top_slice_part_index     (PART_W'(PARTITION)),
-      .fabric_slice_guard_freeze(vif.guard_freeze),
-      .fabric_slice_phase_ref   (phase_ref_stage_q[FABRIC_STAGES-1]),
-      .fabric_slice_snap_word   (vif.snap_word),
-      .fabric_slice_glb_cfg     (vif.glb_cfg),
-      .fabric_slice_down        (vif.down),
-      .slice_fabric_up          (vif.up),
-      .part_scan_in             (vif.scan_in),
-      .part_scan_out            (vif.scan_out),
-      .part_scan_en             (vif.scan_en),
-      .part_tp_en               (vif.tp_en),
-      .part_cg_en               (vif.cg_en),
-      .part_clamp               (vif.clamp),
-      .part_reset_req           (vif.reset_req),
-      .part_reset_done          (vif.reset_done),
-      .part_quiesce_req         (vif.quiesce_req),
-      .part_quiesce_ack         (vif.quiesce_ack)
+      .clk                     (clk),
+      .rst_n                   (vif.rst_n),
+      .por_n                   (vif.por_n),
+      .top_slice_part_index    (PART_W'(PARTITION)),
+      .reset_slice_guard_freeze(vif.guard_freeze),
+      .fabric_slice_phase_ref  (phase_ref_stage_q[FABRIC_STAGES-1]),
+      .fabric_slice_snap_word  (vif.snap_word),
+      .fabric_slice_glb_cfg    (vif.glb_cfg),
+      .fabric_slice_down       (vif.down),
+      .slice_fabric_up         (vif.up),
+      .part_scan_in            (vif.scan_in),
+      .part_scan_out           (vif.scan_out),
+      .part_scan_en            (vif.scan_en),
+      .part_tp_en              (vif.tp_en),
+      .part_cg_en              (vif.cg_en),
+      .part_clamp              (vif.clamp),
+      .part_reset_req          (vif.reset_req),
+      .part_reset_done         (vif.reset_done),
+      .part_quiesce_req        (vif.quiesce_req),
+      .part_quiesce_ack        (vif.quiesce_ack)
   );
 
   // The guard freezes from the slice's boundary flop

@@ -30,8 +30,9 @@ module blh_reset_ctrl_chk #(
   por_holds_frozen :
   assert property (disable iff (1'b0) por_active |-> !core_rst_n && guard_freeze);
 
-  // Core reset only behind a settled freeze
-  for (genvar back = 1; back <= FREEZE_LEAD; back++) begin : g_lead
+  // Core reset only behind a settled freeze, which rises a cycle before the
+  // lead count starts
+  for (genvar back = 1; back <= FREEZE_LEAD + 1; back++) begin : g_lead
     reset_behind_freeze :
     assert property ($fell(core_rst_n) |-> $past(guard_freeze, back));
   end

@@ -16,13 +16,13 @@ module blh_reset_ctrl #(
   localparam logic [COUNT_W-1:0] FREEZE_LEAD_LAST = COUNT_W'(FREEZE_LEAD - 1);
   localparam logic [COUNT_W-1:0] FREEZE_TRAIL_LAST = COUNT_W'(FREEZE_TRAIL - 1);
 
-  // The guard freezes FREEZE_LEAD cycles before the core reset asserts and
-  // stays frozen FREEZE_TRAIL cycles after it releases. A warm reset must
+  // The freeze rises as the warm reset leaves its synchronizer, and the core
+  // reset asserts FREEZE_LEAD cycles after the next one. The freeze stays up
+  // FREEZE_TRAIL cycles after the core reset releases. A warm reset must
   // never let the partition guard sample outputs of logic that is clearing
   // asynchronously. Power-on reset starts in the hold state, so the guard is
-  // frozen through the first core reset as well. Bit 1 of the state is
-  // guard_freeze and bit 0 is core_rst_n, so both outputs come straight from
-  // flops.
+  // frozen through the first core reset as well. Bit 0 of the state is
+  // core_rst_n, and both outputs come straight from flops.
   typedef enum logic [2:0] {
     RESET_RUN    = 3'b001,
     RESET_FREEZE = 3'b011,
@@ -40,6 +40,8 @@ module blh_reset_ctrl #(
   logic [COUNT_W-1:0] count_q;
   logic count_en;
   logic warm_rst_sync_n;
+  logic freeze_hold;
+  logic freeze_q;
 
   // Synchronize both edges of the warm reset
   blh_sync #(
@@ -52,6 +54,21 @@ module blh_reset_ctrl #(
       .sync_out(warm_rst_sync_n)
   );
 
+  // Freeze from the same synchronizer edge, held for the whole sequence.
+  // The slice's boundary flop delays the freeze by a cycle, and this flop
+  // wins that cycle back, so the guard holds its outputs as early as before.
+  assign freeze_hold = (state_d != RESET_RUN);
+
+  blh_sync_hold #(
+      .RESET_VALUE(1'b1)
+  ) u_freeze_sync (
+      .clk     (clk),
+      .rst_n   (por_n),
+      .async_in(!rst_n),
+      .hold    (freeze_hold),
+      .sync_out(freeze_q)
+  );
+
   // Step the sequence. A freeze, once started, always runs into the core
   // reset, so a short warm reset pulse is never lost. A warm reset seen while
   // thawing goes back through the freeze, so the core reset always follows
@@ -60,7 +77,7 @@ module blh_reset_ctrl #(
     state_d = state_q;
     case (state_q)
       RESET_RUN: begin
-        if (!warm_rst_sync_n) begin
+        if (freeze_q) begin
           state_d = RESET_FREEZE;
         end
       end
@@ -106,7 +123,7 @@ module blh_reset_ctrl #(
     end
   end
 
-  assign guard_freeze = state_q[1];
+  assign guard_freeze = freeze_q;
   assign core_rst_n   = state_q[0];
 
 endmodule

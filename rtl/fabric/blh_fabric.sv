@@ -5,10 +5,8 @@ module blh_fabric
   import blh_pkg::*;
 (
     input  logic                                                clk,
-    input  logic                                                por_n,
     input  logic                                                rst_n,
     input  logic                                                phase_ref,
-    input  logic                                                reset_fabric_guard_freeze,
     input  blh_slice_ctrl_t   [NUM_PARTITIONS-1:0]              sched_fabric_ctrl,
     input  logic              [NUM_PARTITIONS-1:0]              diag_fabric_rerun_grant,
     input  blh_snap_word_t                                      access_fabric_snap_word,
@@ -30,8 +28,7 @@ module blh_fabric
     input  blh_slice_up_t     [NUM_PARTITIONS-1:0]              slice_fabric_up,
     output blh_snap_word_t                                      fabric_slice_snap_word,
     output blh_glb_cfg_t                                        fabric_slice_glb_cfg,
-    output logic                                                fabric_slice_phase_ref,
-    output logic                                                fabric_slice_guard_freeze
+    output logic                                                fabric_slice_phase_ref
 );
 
   blh_slice_up_t [NUM_PARTITIONS-1:0] up_q;
@@ -113,19 +110,6 @@ module blh_fabric
       .rst_n   (rst_n),
       .pipe_in (phase_ref),
       .pipe_out(fabric_slice_phase_ref)
-  );
-
-  // Carry the guard freeze on power-on reset only. It must stay set through
-  // the warm reset that it announces.
-  blh_pipe #(
-      .STAGES     (FABRIC_STAGES),
-      .data_t     (logic),
-      .RESET_VALUE(1'b1)
-  ) u_freeze_pipe (
-      .clk     (clk),
-      .rst_n   (por_n),
-      .pipe_in (reset_fabric_guard_freeze),
-      .pipe_out(fabric_slice_guard_freeze)
   );
 
   // Status fan-in, one registered copy. A drop from a slice counts only if

@@ -8,7 +8,7 @@ module blh_slice
     input  logic                              rst_n,
     input  logic                              por_n,
     input  logic            [     PART_W-1:0] top_slice_part_index,
-    input  logic                              fabric_slice_guard_freeze,
+    input  logic                              reset_slice_guard_freeze,
     input  logic                              fabric_slice_phase_ref,
     input  blh_snap_word_t                    fabric_slice_snap_word,
     input  blh_glb_cfg_t                      fabric_slice_glb_cfg,
@@ -118,7 +118,7 @@ module blh_slice
     if (!slice_por_n) begin
       guard_freeze_q <= 1'b1;
     end else begin
-      guard_freeze_q <= fabric_slice_guard_freeze;
+      guard_freeze_q <= reset_slice_guard_freeze;
     end
   end
 

@@ -105,7 +105,6 @@ module blh_lbist
   blh_snap_word_t fabric_slice_snap_word;
   blh_glb_cfg_t fabric_slice_glb_cfg;
   logic fabric_slice_phase_ref;
-  logic fabric_slice_guard_freeze;
 
   // Warm reset sequencer
   blh_reset_ctrl #(
@@ -209,10 +208,8 @@ module blh_lbist
   // Slice fabric
   blh_fabric u_fabric (
       .clk                      (clk),
-      .por_n                    (por_n),
       .rst_n                    (reset_core_rst_n),
       .phase_ref                (phase_ref),
-      .reset_fabric_guard_freeze(reset_guard_freeze),
       .sched_fabric_ctrl        (sched_fabric_ctrl),
       .diag_fabric_rerun_grant  (diag_fabric_rerun_grant),
       .access_fabric_snap_word  (access_fabric_snap_word),
@@ -234,33 +231,32 @@ module blh_lbist
       .slice_fabric_up          (slice_fabric_up),
       .fabric_slice_snap_word   (fabric_slice_snap_word),
       .fabric_slice_glb_cfg     (fabric_slice_glb_cfg),
-      .fabric_slice_phase_ref   (fabric_slice_phase_ref),
-      .fabric_slice_guard_freeze(fabric_slice_guard_freeze)
+      .fabric_slice_phase_ref   (fabric_slice_phase_ref)
   );
 
   // One slice per partition, each told its index on a tied port
   for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_slice
     blh_slice u_slice (
-        .clk                      (clk),
-        .rst_n                    (reset_core_rst_n),
-        .por_n                    (por_n),
-        .top_slice_part_index     (PART_W'(partition)),
-        .fabric_slice_guard_freeze(fabric_slice_guard_freeze),
-        .fabric_slice_phase_ref   (fabric_slice_phase_ref),
-        .fabric_slice_snap_word   (fabric_slice_snap_word),
-        .fabric_slice_glb_cfg     (fabric_slice_glb_cfg),
-        .fabric_slice_down        (fabric_slice_down[partition]),
-        .slice_fabric_up          (slice_fabric_up[partition]),
-        .part_scan_in             (part_scan_in[partition]),
-        .part_scan_out            (part_scan_out[partition]),
-        .part_scan_en             (part_scan_en[partition]),
-        .part_tp_en               (part_tp_en[partition]),
-        .part_cg_en               (part_cg_en[partition]),
-        .part_clamp               (part_clamp[partition]),
-        .part_reset_req           (part_reset_req[partition]),
-        .part_reset_done          (part_reset_done[partition]),
-        .part_quiesce_req         (part_quiesce_req[partition]),
-        .part_quiesce_ack         (part_quiesce_ack[partition])
+        .clk                     (clk),
+        .rst_n                   (reset_core_rst_n),
+        .por_n                   (por_n),
+        .top_slice_part_index    (PART_W'(partition)),
+        .reset_slice_guard_freeze(reset_guard_freeze),
+        .fabric_slice_phase_ref  (fabric_slice_phase_ref),
+        .fabric_slice_snap_word  (fabric_slice_snap_word),
+        .fabric_slice_glb_cfg    (fabric_slice_glb_cfg),
+        .fabric_slice_down       (fabric_slice_down[partition]),
+        .slice_fabric_up         (slice_fabric_up[partition]),
+        .part_scan_in            (part_scan_in[partition]),
+        .part_scan_out           (part_scan_out[partition]),
+        .part_scan_en            (part_scan_en[partition]),
+        .part_tp_en              (part_tp_en[partition]),
+        .part_cg_en              (part_cg_en[partition]),
+        .part_clamp              (part_clamp[partition]),
+        .part_reset_req          (part_reset_req[partition]),
+        .part_reset_done         (part_reset_done[partition]),
+        .part_quiesce_req        (part_quiesce_req[partition]),
+        .part_quiesce_ack        (part_quiesce_ack[partition])
     );
   end
 

@@ -20,6 +20,7 @@ module blh_reset_ctrl_tb;
   logic model_core_rst_n;
   logic model_freeze;
   logic model_leading;
+  logic model_thawing;
   logic model_valid = 1'b0;
   int unsigned model_lead;
   int unsigned model_trail;
@@ -47,7 +48,9 @@ module blh_reset_ctrl_tb;
     forever #(HALF_PERIOD) clk = ~clk;
   end
 
-  // Step the reference at every edge, from the warm reset seen two edges ago
+  // Step the reference at every edge. The freeze follows the first
+  // synchronizer stage and is held for the whole sequence, and the lead
+  // counts from the cycle after the freeze.
   always @(posedge clk or negedge por_n) begin
     if (!por_n) begin
       model_sync_first = 1'b0;
@@ -55,6 +58,7 @@ module blh_reset_ctrl_tb;
       model_core_rst_n = 1'b0;
       model_freeze = 1'b1;
       model_leading = 1'b0;
+      model_thawing = 1'b0;
       model_lead = 0;
       model_trail = 0;
       model_valid = 1'b1;
@@ -62,6 +66,7 @@ module blh_reset_ctrl_tb;
       if (!model_core_rst_n) begin
         if (model_sync_last) begin
           model_core_rst_n = 1'b1;
+          model_thawing = 1'b1;
           model_trail = 0;
         end
       end else if (model_leading) begin
@@ -71,23 +76,22 @@ module blh_reset_ctrl_tb;
           model_leading = 1'b0;
           warm_resets++;
         end
-      end else if (!model_sync_last) begin
-        if (!model_freeze) begin
-          model_freeze = 1'b1;
-          model_leading = 1'b1;
-          model_lead = 0;
-        end else begin
+      end else if (model_thawing) begin
+        if (!model_sync_last) begin
+          model_thawing = 1'b0;
           model_leading = 1'b1;
           model_lead = 0;
           reassert_in_trail++;
+        end else begin
+          model_trail++;
+          if (model_trail == FREEZE_TRAIL) model_thawing = 1'b0;
         end
       end else if (model_freeze) begin
-        model_trail++;
-        if (model_trail == FREEZE_TRAIL) begin
-          model_freeze = 1'b0;
-        end
+        model_leading = 1'b1;
+        model_lead = 0;
       end
-      model_sync_last  = model_sync_first;
+      model_freeze = model_leading || model_thawing || !model_core_rst_n || !model_sync_first;
+      model_sync_last = model_sync_first;
       model_sync_first = rst_n;
     end
   end

@@ -12,12 +12,9 @@ module blh_fabric_tb;
   localparam int unsigned ATE_STALE_CYCLES = 2 * FABRIC_STAGES + 2;
 
   logic clk;
-  logic por_n;
   logic rst_n;
   logic phase_ref;
-  logic reset_fabric_guard_freeze;
   logic fabric_slice_phase_ref;
-  logic fabric_slice_guard_freeze;
   blh_slice_ctrl_t [P-1:0] sched_fabric_ctrl;
   logic [P-1:0] diag_fabric_rerun_grant;
   blh_snap_word_t access_fabric_snap_word;
@@ -42,10 +39,8 @@ module blh_fabric_tb;
 
   blh_fabric dut (
       .clk                      (clk),
-      .por_n                    (por_n),
       .rst_n                    (rst_n),
       .phase_ref                (phase_ref),
-      .reset_fabric_guard_freeze(reset_fabric_guard_freeze),
       .sched_fabric_ctrl        (sched_fabric_ctrl),
       .diag_fabric_rerun_grant  (diag_fabric_rerun_grant),
       .access_fabric_snap_word  (access_fabric_snap_word),
@@ -67,8 +62,7 @@ module blh_fabric_tb;
       .slice_fabric_up          (slice_fabric_up),
       .fabric_slice_snap_word   (fabric_slice_snap_word),
       .fabric_slice_glb_cfg     (fabric_slice_glb_cfg),
-      .fabric_slice_phase_ref   (fabric_slice_phase_ref),
-      .fabric_slice_guard_freeze(fabric_slice_guard_freeze)
+      .fabric_slice_phase_ref   (fabric_slice_phase_ref)
   );
 
   initial begin
@@ -173,40 +167,20 @@ module blh_fabric_tb;
     end
   end
 
-  // The phase reference and the guard freeze cross in exactly FABRIC_STAGES.
-  // The freeze keeps crossing while rst_n is low, and only por_n resets it.
+  // The phase reference crosses in exactly FABRIC_STAGES
   logic ref_history[$];
-  logic freeze_history[$];
 
   always @(negedge clk) begin
-    if (!por_n) begin
+    logic next_ref;
+    if (!rst_n) begin
       ref_history.delete();
-      freeze_history.delete();
-      if (fabric_slice_guard_freeze !== 1'b1) error("guard freeze clear under por_n");
-    end else begin
-      if (freeze_history.size() >= FABRIC_STAGES &&
-          fabric_slice_guard_freeze !== freeze_history.pop_front()) begin
-        error("guard freeze not delivered");
-      end
-      if (!rst_n) begin
-        ref_history.delete();
-      end else if (ref_history.size() >= FABRIC_STAGES &&
-                   fabric_slice_phase_ref !== ref_history.pop_front()) begin
-        error("phase reference not delivered");
-      end
+    end else if (ref_history.size() >= FABRIC_STAGES &&
+                 fabric_slice_phase_ref !== ref_history.pop_front()) begin
+      error("phase reference not delivered");
     end
-    begin
-      logic next_ref;
-      logic next_freeze;
-      next_ref = chance(25);
-      next_freeze = chance(50);
-      phase_ref <= next_ref;
-      reset_fabric_guard_freeze <= next_freeze;
-      if (por_n) begin
-        freeze_history.push_back(next_freeze);
-        if (rst_n) ref_history.push_back(next_ref);
-      end
-    end
+    next_ref = chance(25);
+    phase_ref <= next_ref;
+    if (rst_n) ref_history.push_back(next_ref);
   end
 
   // Controls, snapshot words and status cross in exactly FABRIC_STAGES
@@ -770,12 +744,8 @@ module blh_fabric_tb;
   endtask
 
   initial begin
-    por_n = 1'b0;
     rst_n = 1'b0;
     phase_ref = 1'b0;
-    reset_fabric_guard_freeze = 1'b1;
-    step(2);
-    por_n = 1'b1;
     test_records();
     test_prefetch_fairness();
     for (int count_log2 = 0; (1 << count_log2) <= G; count_log2++) begin

@@ -31,26 +31,26 @@
   blh_compactor_model compactor_model = new();
 
   blh_slice dut (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .por_n                    (rst_n),
-      .top_slice_part_index     (PART_W'(PART)),
-      .fabric_slice_guard_freeze(guard_freeze),
-      .fabric_slice_phase_ref   (phase_ref),
-      .fabric_slice_snap_word   (snap_word),
-      .fabric_slice_glb_cfg     (glb_cfg),
-      .fabric_slice_down        (down),
-      .slice_fabric_up          (up),
-      .part_scan_in             (scan_in),
-      .part_scan_out            (scan_out),
-      .part_scan_en             (scan_en),
-      .part_tp_en               (tp_en),
-      .part_cg_en               (cg_en),
-      .part_clamp               (clamp),
-      .part_reset_req           (reset_req),
-      .part_reset_done          (reset_done),
-      .part_quiesce_req         (quiesce_req),
-      .part_quiesce_ack         (quiesce_ack)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .por_n                   (rst_n),
+      .top_slice_part_index    (PART_W'(PART)),
+      .reset_slice_guard_freeze(guard_freeze),
+      .fabric_slice_phase_ref  (phase_ref),
+      .fabric_slice_snap_word  (snap_word),
+      .fabric_slice_glb_cfg    (glb_cfg),
+      .fabric_slice_down       (down),
+      .slice_fabric_up         (up),
+      .part_scan_in            (scan_in),
+      .part_scan_out           (scan_out),
+      .part_scan_en            (scan_en),
+      .part_tp_en              (tp_en),
+      .part_cg_en              (cg_en),
+      .part_clamp              (clamp),
+      .part_reset_req          (reset_req),
+      .part_reset_done         (reset_done),
+      .part_quiesce_req        (quiesce_req),
+      .part_quiesce_ack        (quiesce_ack)
   );
 
   initial clk = 1'b0;
