@@ -677,6 +677,12 @@ The 64-cycle bound counts ``clk`` cycles from the first cycle the abort input
 is high (or from the ``CMD_ABORT`` write's completion) to the cycle in which
 the port shows the stated values.
 
+An abort from ``sm_abort`` reaches the slice's clock controller in the 4th
+cycle after the abort input in the small build and the 5th in the large
+build, counting the input cycle as 0. An enable window that is open at the
+partition in that cycle completes, and from the next cycle on no new pulse
+starts.
+
 Timeouts
 ~~~~~~~~
 
