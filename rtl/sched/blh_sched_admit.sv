@@ -27,6 +27,7 @@ module blh_sched_admit
     input  logic              [NUM_PARTITIONS-1:0]              run_end,
     input  logic              [NUM_PARTITIONS-1:0][ COST_W-1:0] cost_effective,
     input  logic              [NUM_PARTITIONS-1:0]              fits_q,
+    input  logic              [NUM_PARTITIONS-1:0]              fit_confirmed,
     input  logic              [NUM_PARTITIONS-1:0]              over_budget_q,
     input  logic              [NUM_PARTITIONS-1:0]              hold_expired_q,
     input  logic                                                budget_settling,
@@ -40,6 +41,8 @@ module blh_sched_admit
     output blh_snap_req_t                                       sched_access_snap_req,
     input  logic                                                access_sched_snap_ready,
     input  blh_snap_rsp_t                                       access_sched_snap_rsp,
+    output snap_state_e                                         snap_state_q,
+    output logic              [        PART_W-1:0]              snap_part_q,
     output logic              [NUM_PARTITIONS-1:0]              snap_onehot,
     output logic                                                snap_start,
     output logic                                                snap_fail,
@@ -48,17 +51,8 @@ module blh_sched_admit
 
   localparam int unsigned P = NUM_PARTITIONS;
 
-  typedef enum logic [1:0] {
-    SNAP_IDLE,
-    SNAP_REQUEST,
-    SNAP_WAIT,
-    SNAP_FINISH
-  } snap_state_e;
-
   logic [STATUS_WAIT_W-1:0] status_wait_q;
 
-  snap_state_e snap_state_q;
-  logic [PART_W-1:0] snap_part_q;
   logic snap_abort_q;
   blh_snap_status_e snap_status_q;
   logic snap_abort_now;
@@ -203,7 +197,7 @@ module blh_sched_admit
   assign pick_still_valid = pick_valid_q && ((pick_q & candidate & ~abort_now) != '0);
   assign pick_is_resume = (pick_q & resume_eligible) != '0;
   assign pick_counted = (pick_q & counted_q) != '0;
-  assign pick_fits = ((pick_q & fits_q) != '0) || (pick_is_resume && pick_counted);
+  assign pick_fits = ((pick_q & fit_confirmed) != '0) || (pick_is_resume && pick_counted);
 
   assign commit_blocked = budget_settling || (!pick_is_resume && (snap_state_q != SNAP_IDLE)) ||
       (run_end != '0);

@@ -5,38 +5,40 @@ module blh_sched_budget
   import blh_pkg::*;
   import blh_sched_pkg::*;
 (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic [      BUDGET_W-1:0]              cfg_budget,
-    input  logic [NUM_PARTITIONS-1:0][ COST_W-1:0] cfg_cost,
-    input  logic [NUM_PARTITIONS-1:0][ PRIO_W-1:0] cfg_prio,
-    input  logic [              31:0]              cfg_hold_limit,
-    input  logic [NUM_PARTITIONS-1:0]              admitted_q,
-    input  logic [NUM_PARTITIONS-1:0]              counted_q,
-    input  logic [NUM_PARTITIONS-1:0]              held_q,
-    input  logic [NUM_PARTITIONS-1:0]              release_q,
-    input  logic [NUM_PARTITIONS-1:0][ COST_W-1:0] cost_q,
-    input  logic [NUM_PARTITIONS-1:0][CLASS_W-1:0] run_class_q,
-    input  logic [NUM_PARTITIONS-1:0]              abort_now,
-    input  logic [NUM_PARTITIONS-1:0]              run_end,
-    input  logic [NUM_PARTITIONS-1:0]              snap_end_go,
-    input  logic                                   commit,
-    input  logic                                   pick_is_resume,
-    input  logic                                   pick_counted,
-    input  logic [        COST_W-1:0]              pick_cost,
-    input  logic [NUM_PARTITIONS-1:0]              resume_go,
-    output logic [NUM_PARTITIONS-1:0][ COST_W-1:0] cost_effective,
-    output logic [NUM_PARTITIONS-1:0]              fits_q,
-    output logic [NUM_PARTITIONS-1:0]              over_budget_q,
-    output logic                                   budget_settling,
-    output logic [      BUDGET_W-1:0]              counted_sum_q,
-    output logic [      BUDGET_W-1:0]              unheld_sum_q,
-    output logic [      BUDGET_W-1:0]              enforced_q,
-    output logic [NUM_PARTITIONS-1:0]              hold_go,
-    output logic [NUM_PARTITIONS-1:0]              hold_expired_q,
-    output logic [NUM_PARTITIONS-1:0]              hold_settled,
-    output logic [NUM_PARTITIONS-1:0]              release_grant,
-    output logic                                   release_issue
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic [      BUDGET_W-1:0]               cfg_budget,
+    input  logic [NUM_PARTITIONS-1:0][  COST_W-1:0] cfg_cost,
+    input  logic [NUM_PARTITIONS-1:0][  PRIO_W-1:0] cfg_prio,
+    input  logic [              31:0]               cfg_hold_limit,
+    input  logic [NUM_PARTITIONS-1:0]               admitted_q,
+    input  logic [NUM_PARTITIONS-1:0]               counted_q,
+    input  logic [NUM_PARTITIONS-1:0]               held_q,
+    input  logic [NUM_PARTITIONS-1:0]               release_q,
+    input  logic [NUM_PARTITIONS-1:0][  COST_W-1:0] cost_q,
+    input  logic [NUM_PARTITIONS-1:0][ CLASS_W-1:0] run_class_q,
+    input  logic [NUM_PARTITIONS-1:0]               abort_now,
+    input  logic [NUM_PARTITIONS-1:0]               run_end,
+    input  logic [NUM_PARTITIONS-1:0]               snap_end_go,
+    input  logic                                    commit,
+    input  logic                                    pick_is_resume,
+    input  logic                                    pick_counted,
+    input  logic [        COST_W-1:0]               pick_cost,
+    input  logic [NUM_PARTITIONS-1:0]               resume_go,
+    output logic [NUM_PARTITIONS-1:0][  COST_W-1:0] cost_effective,
+    output logic [NUM_PARTITIONS-1:0]               fits_q,
+    output logic [NUM_PARTITIONS-1:0]               fit_confirmed,
+    output logic [NUM_PARTITIONS-1:0]               over_budget_q,
+    output logic                                    budget_settling,
+    output logic [      BUDGET_W-1:0]               counted_sum_q,
+    output logic [      BUDGET_W-1:0]               unheld_sum_q,
+    output logic [      BUDGET_W-1:0]               enforced_q,
+    output logic [NUM_PARTITIONS-1:0]               hold_go,
+    output logic [NUM_PARTITIONS-1:0]               hold_expired_q,
+    output logic [NUM_PARTITIONS-1:0]               hold_settled,
+    output logic [NUM_PARTITIONS-1:0][SETTLE_W-1:0] hold_settle_q,
+    output logic [NUM_PARTITIONS-1:0]               release_grant,
+    output logic                                    release_issue
 );
 
   localparam int unsigned P = NUM_PARTITIONS;
@@ -46,6 +48,7 @@ module blh_sched_budget
   logic unsafe_now;
   logic config_unsafe;
   logic [P-1:0][COST_W-1:0] cost_cfg_q;
+  logic [P-1:0][COST_W-1:0] fit_cost_q;
 
   logic [P-1:0] hold_eligible;
   logic [P-1:0][KEY_W-1:0] hold_key;
@@ -61,7 +64,6 @@ module blh_sched_budget
   logic release_unheld;
 
   logic [P-1:0][HOLD_COUNT_W-1:0] hold_count_q;
-  logic [P-1:0][SETTLE_W-1:0] hold_settle_q;
 
   // Take the latched cost of an admitted run, else the live one
   always_comb begin
@@ -81,6 +83,7 @@ module blh_sched_budget
       enforced_q <= '1;
       headroom_q <= '0;
       fits_q <= '0;
+      fit_cost_q <= '0;
       unsafe_history_q <= '1;
       cost_cfg_q <= '0;
       over_budget_q <= '0;
@@ -91,10 +94,20 @@ module blh_sched_budget
       headroom_q <= enforced_q - counted_sum_q;
       for (int unsigned p = 0; p < P; p++) begin
         fits_q[p] <= (BUDGET_W'(cost_effective[p]) <= headroom_q);
+        fit_cost_q[p] <= cost_effective[p];
         over_budget_q[p] <= (BUDGET_W'(cfg_cost[p]) > cfg_budget);
       end
       unsafe_history_q <= {unsafe_history_q[0], unsafe_now};
       cost_cfg_q <= cfg_cost;
+    end
+  end
+
+  // Confirm a fit flag only while its cost is still the one a commit would
+  // latch. The cost switches from the latched to the configured value when a
+  // run ends, and a run end alone changes no sum that would block the commit.
+  always_comb begin
+    for (int unsigned p = 0; p < P; p++) begin
+      fit_confirmed[p] = fits_q[p] && (fit_cost_q[p] == cost_effective[p]);
     end
   end
 

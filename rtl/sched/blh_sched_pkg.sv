@@ -13,6 +13,13 @@ package blh_sched_pkg;
   // Selection key: class rank, priority, resume flag
   localparam int unsigned KEY_W = CLASS_W + PRIO_W + 1;
 
+  typedef enum logic [1:0] {
+    SNAP_IDLE,
+    SNAP_REQUEST,
+    SNAP_WAIT,
+    SNAP_FINISH
+  } snap_state_e;
+
   localparam int unsigned HOLD_COUNT_W = 32;
 
   // Stopped status is trusted only once it reflects the latest hold or resume.

@@ -50,6 +50,7 @@ module blh_scheduler
 
   // Slice events
   logic [P-1:0] slice_done;
+  logic [P-1:0] slice_stopped;
   logic [P-1:0] run_end;
 
   // Admission and snapshot
@@ -60,6 +61,8 @@ module blh_scheduler
   logic pick_is_resume;
   logic pick_counted;
   logic [COST_W-1:0] pick_cost;
+  snap_state_e snap_state_q;
+  logic [PART_W-1:0] snap_part_q;
   logic [P-1:0] snap_onehot;
   logic snap_start;
   logic snap_fail;
@@ -68,6 +71,7 @@ module blh_scheduler
   // Budget and holds
   logic [P-1:0][COST_W-1:0] cost_effective;
   logic [P-1:0] fits_q;
+  logic [P-1:0] fit_confirmed;
   logic [P-1:0] over_budget_q;
   logic budget_settling;
   logic [BUDGET_W-1:0] counted_sum_q;
@@ -76,6 +80,7 @@ module blh_scheduler
   logic [P-1:0] hold_go;
   logic [P-1:0] hold_expired_q;
   logic [P-1:0] hold_settled;
+  logic [P-1:0][SETTLE_W-1:0] hold_settle_q;
   logic [P-1:0] hold_stop_release;
   logic [P-1:0] release_grant;
   logic release_issue;
@@ -139,6 +144,7 @@ module blh_scheduler
       .run_end                  (run_end),
       .cost_effective           (cost_effective),
       .fits_q                   (fits_q),
+      .fit_confirmed            (fit_confirmed),
       .over_budget_q            (over_budget_q),
       .hold_expired_q           (hold_expired_q),
       .budget_settling          (budget_settling),
@@ -152,6 +158,8 @@ module blh_scheduler
       .sched_access_snap_req    (sched_access_snap_req),
       .access_sched_snap_ready  (access_sched_snap_ready),
       .access_sched_snap_rsp    (access_sched_snap_rsp),
+      .snap_state_q             (snap_state_q),
+      .snap_part_q              (snap_part_q),
       .snap_onehot              (snap_onehot),
       .snap_start               (snap_start),
       .snap_fail                (snap_fail),
@@ -182,6 +190,7 @@ module blh_scheduler
       .resume_go      (resume_go),
       .cost_effective (cost_effective),
       .fits_q         (fits_q),
+      .fit_confirmed  (fit_confirmed),
       .over_budget_q  (over_budget_q),
       .budget_settling(budget_settling),
       .counted_sum_q  (counted_sum_q),
@@ -190,6 +199,7 @@ module blh_scheduler
       .hold_go        (hold_go),
       .hold_expired_q (hold_expired_q),
       .hold_settled   (hold_settled),
+      .hold_settle_q  (hold_settle_q),
       .release_grant  (release_grant),
       .release_issue  (release_issue)
   );
@@ -198,6 +208,7 @@ module blh_scheduler
   always_comb begin
     for (int unsigned p = 0; p < P; p++) begin
       slice_done[p] = fabric_sched_status[p].done.valid;
+      slice_stopped[p] = fabric_sched_status[p].stopped;
       run_end[p] = slice_done[p] && started_q[p];
       end_busy[p] = end_request_q[p] || (end_out_q.valid && (end_out_q.partition == PART_W'(p)));
     end
@@ -229,7 +240,7 @@ module blh_scheduler
   always_comb begin
     for (int unsigned p = 0; p < P; p++) begin
       hold_stop_release[p] = held_q[p] && started_q[p] && !resume_go[p] &&
-          fabric_sched_status[p].stopped && hold_settled[p];
+          slice_stopped[p] && hold_settled[p];
     end
   end
 

@@ -128,6 +128,8 @@ module blh_sched_tb;
     test.dr16_reset();
     test.default_config();
     test.dr16_budget();
+    test.default_config();
+    test.repriced_end();
 
     failures = test.errors + test.scoreboard.errors + test.access.errors + test.diag.errors;
     for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin

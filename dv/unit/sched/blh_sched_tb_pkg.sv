@@ -105,6 +105,14 @@ package blh_sched_tb_pkg;
       exit_left = draw(20, 80);
     endfunction
 
+    // End the run through the exit in the given number of cycles, held or not
+    function void end_run(int unsigned exit_cycles);
+      state = SLICE_EXIT;
+      stopped = 0;
+      result = RESULT_PASS;
+      exit_left = exit_cycles;
+    endfunction
+
     function bit shifting();
       return (state == SLICE_RUN) && !stopped;
     endfunction

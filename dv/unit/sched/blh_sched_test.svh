@@ -645,4 +645,94 @@ class sched_test;
     drain("DR-16 budget");
   endtask
 
+  // A held run whose cost was already released ends while a new request of
+  // its partition waits behind it and its cost has just been rewritten. The
+  // new run must be judged on the new cost. The end is placed at several
+  // offsets from the write, so that one of them lands in the cycles in which
+  // the fit flags still hold the old cost.
+  task repriced_end();
+    int unsigned admissions;
+    int unsigned waited;
+    $display("[%0d] repriced end: new run judged on the rewritten cost", scoreboard.cycle);
+    knobs.fail_percent = 0;
+    knobs.stop_delay_max = 4;
+    for (int unsigned offset = 0; offset < 5; offset++) begin
+      vif.cfg.budget  <= 16'd19;
+      vif.cfg.cost[0] <= 8'd8;
+      vif.cfg.prio[0] <= 2'd0;
+      vif.cfg.cost[1] <= 8'd11;
+      vif.cfg.prio[1] <= 2'd3;
+      knobs.run_min = 100000;
+      knobs.run_max = 100000;
+      cycles(4);
+
+      // Start partition 1, then admit partition 0 with a long snapshot
+      sm_pulse(P'(2), '0);
+      waited = 0;
+      while ((slices[1].state != sched_slice_stub::SLICE_RUN) && (waited < 200)) begin
+        cycles(1);
+        waited++;
+      end
+      expect_true(slices[1].shifting(), "repriced end: 1 running");
+      knobs.snap_delay_min = 60;
+      knobs.snap_delay_max = 60;
+      admissions = scoreboard.admissions[0];
+      vif.sm_test_req[0] <= 1'b1;
+      cycles(20);
+      expect_true(scoreboard.admissions[0] == admissions + 1, "repriced end: 0 admitted");
+      expect_true(slices[0].state == sched_slice_stub::SLICE_IDLE,
+                  "repriced end: 0 still in its snapshot");
+
+      // Lower the budget during the snapshot, so that 0 is held before it starts
+      set_budget(11);
+      cycles(12);
+      expect_true(vif.status.held[0] && !vif.status.held[1], "repriced end: only 0 held");
+      knobs.snap_delay_min = 2;
+      knobs.snap_delay_max = 20;
+
+      // 0 starts with its hold, stops, and its cost is released
+      waited = 0;
+      while (!((slices[0].state == sched_slice_stub::SLICE_RUN) && slices[0].stopped &&
+               (vif.status.counted == 16'd11)) && (waited < 400)) begin
+        cycles(1);
+        waited++;
+      end
+      cycles(20);
+      expect_true(slices[0].state == sched_slice_stub::SLICE_RUN && slices[0].stopped,
+                  "repriced end: 0 started with its hold and stopped");
+      expect_true((vif.status.counted == 16'd11) && (vif.status.enforced == 16'd11) &&
+                  vif.status.held[0], "repriced end: only 1 counted, 0 held");
+
+      // Raise the budget, rewrite the cost of 0 and end its run
+      admissions = scoreboard.admissions[0];
+      $display("  end of partition 0 placed %0d cycles after the writes", offset);
+      vif.cfg.budget  <= 16'd27;
+      vif.cfg.cost[0] <= 8'd20;
+      slices[0].end_run(offset);
+      cycles(60);
+      expect_true(scoreboard.admissions[0] == admissions,
+                  $sformatf("repriced end: 0 at cost 20 not admitted beside 1 (offset %0d)",
+                            offset));
+      expect_true((vif.status.counted == 16'd11) && (vif.status.enforced == 16'd27),
+                  $sformatf("repriced end: 11 counted against 27 (offset %0d)", offset));
+
+      // Once 1 ends, 0 fits at its new cost
+      slices[1].end_run(0);
+      cycles(60);
+      expect_true(scoreboard.admissions[0] == admissions + 1,
+                  $sformatf("repriced end: 0 admitted once 1 is done (offset %0d)", offset));
+      expect_true(vif.status.counted == 16'd20,
+                  $sformatf("repriced end: 20 counted (offset %0d)", offset));
+
+      // Clear partition 0 for the next offset
+      vif.sm_test_req[0] <= 1'b0;
+      cycles(2);
+      sw_abort(P'(1));
+      knobs.run_min = 30;
+      knobs.run_max = 200;
+      drain($sformatf("repriced end, offset %0d", offset));
+    end
+    knobs.stop_delay_max = 8;
+  endtask
+
 endclass
