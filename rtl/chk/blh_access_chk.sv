@@ -23,23 +23,28 @@ module blh_access_chk
     input blh_access_pkg::blh_reg_req_t                apb_req,
 
     // Snapshot
-    input logic                            snap_busy,
-    input logic           [    PART_W-1:0] snap_partition,
-    input logic           [          15:8] apb_addr,
-    input logic           [          15:8] tap_addr,
-    input logic                            tap_grant,
-    input logic                            shadow_write,
-    input blh_run_cfg_t                    snap_cfg_view,
-    input logic           [    DATA_W-1:0] snap_crc_view,
-    input blh_snap_req_t                   sched_access_snap_req,
-    input logic                            access_sched_snap_ready,
-    input logic                            snap_rsp_valid,
-    input logic                            snap_word_valid,
-    input blh_table_req_t                  fabric_access_table_req,
-    input logic                            access_fabric_table_ready,
-    input logic                            table_rsp_valid,
-    input logic           [    PART_W-1:0] table_rsp_partition,
-    input logic           [INTERVAL_W-1:0] table_rsp_entry,
+    input logic                                snap_busy,
+    input logic             [      PART_W-1:0] snap_partition,
+    input logic             [            15:8] apb_addr,
+    input logic             [            15:8] tap_addr,
+    input logic                                tap_grant,
+    input logic                                shadow_write,
+    input blh_run_cfg_t                        snap_cfg_view,
+    input logic             [      DATA_W-1:0] snap_crc_view,
+    input blh_snap_req_t                       sched_access_snap_req,
+    input logic                                access_sched_snap_ready,
+    input logic                                snap_rsp_valid,
+    input logic                                snap_word_valid,
+    input blh_table_req_t                      fabric_access_table_req,
+    input logic                                access_fabric_table_ready,
+    input logic                                table_rsp_valid,
+    input logic             [      PART_W-1:0] table_rsp_partition,
+    input logic             [  INTERVAL_W-1:0] table_rsp_entry,
+    input blh_table_entry_t                    table_rsp_data,
+    input logic                                active_write,
+    input logic             [TABLE_ADDR_W-1:0] active_addr,
+    input blh_table_entry_t                    active_write_data,
+    input logic             [      PART_W-1:0] snap_word_partition,
 
     // TAP handshake
     input logic                   tck,
@@ -71,6 +76,17 @@ module blh_access_chk
   logic tap_window_hit;
   logic req_taken_q;
   logic req_granted_q;
+  logic snap_owner_valid_q;
+  logic [PART_W-1:0] snap_owner_q;
+  blh_table_entry_t active_copy_q[TABLE_DEPTH];
+  logic [TABLE_DEPTH-1:0] active_written_q;
+  logic [TABLE_ADDR_W-1:0] prefetch_addr_q1;
+  logic [TABLE_ADDR_W-1:0] prefetch_addr_q2;
+  logic prefetch_known_q1;
+  logic prefetch_known_q2;
+  blh_table_entry_t prefetch_expected_q1;
+  blh_table_entry_t prefetch_expected_q2;
+  logic apb_landed_q;
 
   // Sample the resets through nets of their own, so lint does not take the
   // checker for a synchronous user of the block's asynchronous resets.
@@ -110,6 +126,24 @@ module blh_access_chk
       PSEL && PENABLE && apb_req.valid |->
       apb_req.write == PWRITE && apb_req.addr == PADDR && apb_req.wdata == PWDATA &&
       apb_req.strb == PSTRB);
+
+  // One grant per transfer. A transfer cut by the warm reset is granted again
+  // after it, so the flag follows the same reset.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_landed_q <= 1'b0;
+    end else if (apb_grant) begin
+      apb_landed_q <= 1'b1;
+    end else if (PREADY) begin
+      apb_landed_q <= 1'b0;
+    end
+  end
+
+  apb_transfer_lands_once :
+  assert property (@(posedge clk) disable iff (reset_active) apb_grant |-> !apb_landed_q);
+
+  apb_ready_after_landing :
+  assert property (@(posedge clk) disable iff (reset_active) PREADY |-> apb_landed_q);
 
   // Fixed waits after the grant
   apb_write_one_wait :
@@ -154,6 +188,72 @@ module blh_access_chk
       sched_access_snap_req.valid && $stable(
       sched_access_snap_req.partition
   ));
+
+  // Record the partition whose snapshot the scheduler asked for
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_owner_valid_q <= 1'b0;
+      snap_owner_q <= '0;
+    end else if (sched_access_snap_req.valid && access_sched_snap_ready) begin
+      snap_owner_valid_q <= 1'b1;
+      snap_owner_q <= sched_access_snap_req.partition;
+    end else if (snap_rsp_valid) begin
+      snap_owner_valid_q <= 1'b0;
+    end
+  end
+
+  // Active table and run words change only through that partition's snapshot
+  active_write_own_snapshot :
+  assert property (@(posedge clk) disable iff (reset_active)
+      active_write |-> snap_busy && snap_owner_valid_q &&
+      active_addr[TABLE_ADDR_W-1-:PART_W] == snap_owner_q);
+
+  run_word_own_snapshot :
+  assert property (@(posedge clk) disable iff (reset_active)
+      snap_word_valid |-> snap_busy && snap_owner_valid_q && snap_word_partition == snap_owner_q);
+
+  // Mirror the active table writes. The table RAM keeps its contents over a
+  // warm reset, so the mirror is cleared by the power-on reset only.
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      active_written_q <= '0;
+    end else if (active_write) begin
+      active_written_q[active_addr] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (active_write) begin
+      active_copy_q[active_addr] <= active_write_data;
+    end
+  end
+
+  // Carry the mirrored entry beside each prefetch read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefetch_known_q1 <= 1'b0;
+      prefetch_known_q2 <= 1'b0;
+    end else begin
+      prefetch_known_q1 <= fabric_access_table_req.valid && access_fabric_table_ready &&
+          active_written_q[{fabric_access_table_req.partition, fabric_access_table_req.entry}];
+      prefetch_known_q2 <= prefetch_known_q1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    prefetch_addr_q1 <= {fabric_access_table_req.partition, fabric_access_table_req.entry};
+    prefetch_expected_q1 <= active_copy_q[{
+      fabric_access_table_req.partition, fabric_access_table_req.entry
+    }];
+    prefetch_addr_q2 <= prefetch_addr_q1;
+    prefetch_expected_q2 <= prefetch_expected_q1;
+  end
+
+  prefetch_returns_snapshot_data :
+  assert property (@(posedge clk) disable iff (reset_active)
+      table_rsp_valid && prefetch_known_q2 |->
+      {table_rsp_partition, table_rsp_entry} == prefetch_addr_q2 &&
+      table_rsp_data == prefetch_expected_q2);
 
   // Prefetch replies at a fixed latency
   table_reply_latency :
@@ -346,6 +446,11 @@ bind blh_access blh_access_chk access_chk (
     .table_rsp_valid          (access_fabric_table_rsp.valid),
     .table_rsp_partition      (access_fabric_table_rsp.partition),
     .table_rsp_entry          (access_fabric_table_rsp.entry),
+    .table_rsp_data           (access_fabric_table_rsp.data),
+    .active_write             (u_snapshot.active_write),
+    .active_addr              (u_snapshot.active_addr),
+    .active_write_data        (u_snapshot.copy_data_q2),
+    .snap_word_partition      (access_fabric_snap_word.partition),
     .tck                      (tck),
     .tck_rst_n                (tck_rst_n),
     .tdo_en                   (tdo_en),

@@ -20,14 +20,35 @@ module blh_diag_chk
     input logic                                      fault_ready,
     input logic            [             PART_W-1:0] fault_partition,
     input logic            [                    3:0] fault_code,
-    input logic            [                    3:0] fault_interval
+    input logic            [                    3:0] fault_interval,
+    input logic            [     NUM_PARTITIONS-1:0] record_dropped,
+    input logic            [                   15:0] dropped_count
 );
 
+  localparam int unsigned DROP_MAX = 65535;
+
   logic reset_active;
+  int unsigned drops_seen_q;
+  int unsigned drops_lagged_q;
+  int unsigned drops_total;
 
   // Sample the reset through a net of its own, so lint does not take the
   // checker for a synchronous user of the block's asynchronous reset.
   assign reset_active = !rst_n;
+
+  // Count the drops independently, saturated as the register is. The
+  // register sums the slices in a stage of its own, so it lags by one more.
+  assign drops_total  = drops_seen_q + int'($countones(record_dropped));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drops_seen_q   <= 0;
+      drops_lagged_q <= 0;
+    end else begin
+      drops_seen_q   <= (drops_total > DROP_MAX) ? DROP_MAX : drops_total;
+      drops_lagged_q <= drops_seen_q;
+    end
+  end
 
   default clocking @(posedge clk);
   endclocking
@@ -69,6 +90,10 @@ module blh_diag_chk
   defer_single :
   assert property ((sched_end & defer_q & slice_end) == '0);
 
+  // Every drop counted exactly once
+  drop_counted_once :
+  assert property (int'(dropped_count) == drops_lagged_q);
+
   // Corners worth seeing
   log_full_seen :
   cover property (record.valid && !record_ready);
@@ -98,5 +123,7 @@ bind blh_diag blh_diag_chk diag_chk (
     .fault_ready    (sm_fault_ready),
     .fault_partition(sm_fault_partition),
     .fault_code     (sm_fault_code),
-    .fault_interval (sm_fault_interval)
+    .fault_interval (sm_fault_interval),
+    .record_dropped (record_dropped),
+    .dropped_count  (dropped_q)
 );

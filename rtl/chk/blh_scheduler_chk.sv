@@ -3,26 +3,32 @@
 module blh_scheduler_chk
   import blh_build_pkg::*;
   import blh_pkg::*;
+  import blh_sched_pkg::*;
 (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input logic          [      BUDGET_W-1:0]             budget,
-    input logic          [      BUDGET_W-1:0]             counted_sum_q,
-    input logic          [      BUDGET_W-1:0]             unheld_sum_q,
-    input logic          [      BUDGET_W-1:0]             enforced_q,
-    input logic          [NUM_PARTITIONS-1:0]             counted_q,
-    input logic          [NUM_PARTITIONS-1:0]             held_q,
-    input logic          [NUM_PARTITIONS-1:0]             admitted_q,
-    input logic          [NUM_PARTITIONS-1:0][COST_W-1:0] cost_q,
-    input logic          [NUM_PARTITIONS-1:0]             admit_go,
-    input logic          [NUM_PARTITIONS-1:0]             resume_go,
-    input logic          [NUM_PARTITIONS-1:0]             start_q,
-    input logic          [NUM_PARTITIONS-1:0]             hold_stop_release,
-    input logic                                           status_fresh,
-    input blh_snap_req_t                                  snap_req,
-    input logic                                           snap_ready,
-    input logic                                           diag_end_valid,
-    input blh_result_e                                    diag_end_result
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic          [      BUDGET_W-1:0]               budget,
+    input logic          [      BUDGET_W-1:0]               counted_sum_q,
+    input logic          [      BUDGET_W-1:0]               unheld_sum_q,
+    input logic          [      BUDGET_W-1:0]               enforced_q,
+    input logic          [NUM_PARTITIONS-1:0]               counted_q,
+    input logic          [NUM_PARTITIONS-1:0]               held_q,
+    input logic          [NUM_PARTITIONS-1:0]               admitted_q,
+    input logic          [NUM_PARTITIONS-1:0][  COST_W-1:0] cost_q,
+    input logic          [NUM_PARTITIONS-1:0]               admit_go,
+    input logic          [NUM_PARTITIONS-1:0]               resume_go,
+    input logic          [NUM_PARTITIONS-1:0]               start_q,
+    input logic          [NUM_PARTITIONS-1:0]               hold_stop_release,
+    input logic          [NUM_PARTITIONS-1:0]               stopped,
+    input logic          [NUM_PARTITIONS-1:0]               started_q,
+    input logic          [NUM_PARTITIONS-1:0][SETTLE_W-1:0] hold_settle_q,
+    input snap_state_e                                      snap_state_q,
+    input logic          [        PART_W-1:0]               snap_part_q,
+    input logic                                             status_fresh,
+    input blh_snap_req_t                                    snap_req,
+    input logic                                             snap_ready,
+    input logic                                             diag_end_valid,
+    input blh_result_e                                      diag_end_result
 );
 
   localparam int unsigned P = NUM_PARTITIONS;
@@ -35,6 +41,10 @@ module blh_scheduler_chk
   logic [NUM_PARTITIONS-1:0] held_seen_q;
   int unsigned hold_age_q[NUM_PARTITIONS];
   int unsigned hold_age[NUM_PARTITIONS];
+  int unsigned active_sum;
+  logic [NUM_PARTITIONS-1:0] stopped_trusted_q;
+  logic [NUM_PARTITIONS-1:0] counted_seen_q;
+  logic [NUM_PARTITIONS-1:0] release_while_admitted;
 
   // Sample the reset through a net of its own, so lint does not take the
   // checker for a synchronous user of the block's asynchronous reset.
@@ -51,6 +61,16 @@ module blh_scheduler_chk
         if (!held_q[p]) begin
           unheld_recount += int'(cost_q[p]);
         end
+      end
+    end
+  end
+
+  // Sum the costs of admitted runs that are not held
+  always_comb begin
+    active_sum = 0;
+    for (int unsigned p = 0; p < P; p++) begin
+      if (admitted_q[p] && !held_q[p]) begin
+        active_sum += int'(cost_q[p]);
       end
     end
   end
@@ -84,6 +104,25 @@ module blh_scheduler_chk
     end
   end
 
+  // Remember a stopped report that arrived a round trip after the hold
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stopped_trusted_q <= '0;
+      counted_seen_q <= '0;
+    end else begin
+      counted_seen_q <= counted_q;
+      for (int unsigned p = 0; p < P; p++) begin
+        if (!held_q[p] || (held_q[p] != held_seen_q[p])) begin
+          stopped_trusted_q[p] <= 1'b0;
+        end else if (stopped[p] && (hold_age[p] >= FABRIC_ROUND_TRIP)) begin
+          stopped_trusted_q[p] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign release_while_admitted = counted_seen_q & ~counted_q & admitted_q;
+
   default clocking @(posedge clk);
   endclocking
 
@@ -98,6 +137,9 @@ module blh_scheduler_chk
 
   unheld_sum_matches_recount :
   assert property (int'(unheld_sum_q) == unheld_recount);
+
+  admitted_unheld_within_enforced :
+  assert property (active_sum <= int'(enforced_q));
 
   // Nothing admitted or resumed while a decrease is pending
   no_admission_in_decrease :
@@ -130,6 +172,21 @@ module blh_scheduler_chk
     assert property (hold_stop_release[p] |-> held_q[p] && (hold_age[p] >= FABRIC_ROUND_TRIP));
   end
 
+  // A held run's cost leaves only after a trusted stopped report
+  held_release_after_stopped :
+  assert property ((release_while_admitted & ~(held_q & stopped_trusted_q)) == '0);
+
+  // The settle window outlasts the round trip of the hold
+  for (genvar p = 0; p < P; p++) begin : g_hold_settle
+    settle_covers_round_trip :
+    assert property (held_q[p] && (hold_settle_q[p] == '0) |-> hold_age[p] >= FABRIC_ROUND_TRIP);
+  end
+
+  // The snapshot belongs to an admitted run that has not started
+  snapshot_of_admitted_run :
+  assert property (snap_state_q != SNAP_IDLE |->
+      admitted_q[snap_part_q] && !started_q[snap_part_q]);
+
   // Snapshot request held until accepted
   snap_request_held :
   assert property (snap_req.valid && !snap_ready |=> snap_req.valid && $stable(snap_req.partition));
@@ -161,6 +218,11 @@ bind blh_scheduler blh_scheduler_chk scheduler_chk (
     .resume_go        (resume_go),
     .start_q          (start_q),
     .hold_stop_release(hold_stop_release),
+    .stopped          (slice_stopped),
+    .started_q        (started_q),
+    .hold_settle_q    (hold_settle_q),
+    .snap_state_q     (snap_state_q),
+    .snap_part_q      (snap_part_q),
     .status_fresh     (status_fresh),
     .snap_req         (sched_access_snap_req),
     .snap_ready       (access_sched_snap_ready),

@@ -57,6 +57,7 @@ module blh_diag
   blh_fail_record_t log_head;
   logic [LOG_COUNT_W-1:0] log_count;
   logic log_push;
+  logic [P-1:0] record_dropped;
   logic [DROP_SUM_W-1:0] drop_count;
   logic [DROP_SUM_W-1:0] drop_sum_q;
   logic [DROP_W-1:0] dropped_q;
@@ -126,7 +127,8 @@ module blh_diag
   always_comb begin
     drop_count = '0;
     for (int unsigned p = 0; p < P; p++) begin
-      drop_count = drop_count + DROP_SUM_W'(fabric_diag_status[p].record_dropped);
+      record_dropped[p] = fabric_diag_status[p].record_dropped;
+      drop_count = drop_count + DROP_SUM_W'(record_dropped[p]);
     end
   end
 
@@ -364,7 +366,7 @@ module blh_diag
     irq_set.log_drop = 1'b0;
     irq_set.rerun_overflow = 1'b0;
     for (int unsigned p = 0; p < P; p++) begin
-      irq_set.log_drop = irq_set.log_drop | fabric_diag_status[p].record_dropped;
+      irq_set.log_drop = irq_set.log_drop | record_dropped[p];
       irq_set.rerun_overflow = irq_set.rerun_overflow |
           (slice_end[p] && fabric_diag_status[p].done.diag_overflow);
     end
