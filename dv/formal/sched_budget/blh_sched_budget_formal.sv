@@ -3,6 +3,7 @@
 module blh_sched_budget_formal
   import blh_build_pkg::*;
   import blh_pkg::*;
+  import blh_sched_pkg::SNAP_IDLE;
 (
     input logic                                   clk,
     input logic                                   rst_n,
@@ -19,7 +20,7 @@ module blh_sched_budget_formal
   localparam int unsigned P = NUM_PARTITIONS;
   // Settle window of the scheduler after a hold, used only by the
   // strengthening invariants
-  localparam int unsigned SETTLE_CYCLES = 2 * FABRIC_STAGES + 4;
+  localparam int unsigned SETTLE_CYCLES = FABRIC_ROUND_TRIP + 2;
   localparam int unsigned SUM_W = BUDGET_W + 4;
   localparam int unsigned AGE_W = 4;
   localparam int unsigned AGE_MAX = 2 ** AGE_W - 1;
@@ -43,6 +44,7 @@ module blh_sched_budget_formal
   logic [SUM_W-1:0] unheld_recount;
   logic cover_hold_shifting;
   logic cover_release_held;
+  logic cover_end_repriced;
 
   blh_scheduler u_sched (
       .clk                      (clk),
@@ -207,21 +209,27 @@ module blh_sched_budget_formal
   end
 
   always_comb begin
-    if (rst_n && started_q && (u_sched.snap_state_q != 2'd0)) begin
+    if (rst_n && started_q && (u_sched.snap_state_q != SNAP_IDLE)) begin
       assert (u_sched.admitted_q[u_sched.snap_part_q] && !u_sched.started_q[u_sched.snap_part_q]);
     end
   end
 
-  // See a hold land on a shifting run and its cost come back
+  // See a hold land on a shifting run, its cost come back, and a held and
+  // released run end with a new request behind it at a changed cost
   always_comb begin
     cover_hold_shifting = 1'b0;
     cover_release_held  = 1'b0;
+    cover_end_repriced  = 1'b0;
     for (int unsigned p = 0; p < P; p++) begin
       if (hold[p] && !hold_q[p] && u_sched.started_q[p] && !fabric_sched_status[p].stopped) begin
         cover_hold_shifting = 1'b1;
       end
       if (counted_prev_q[p] && !u_sched.counted_q[p] && u_sched.admitted_q[p]) begin
         cover_release_held = 1'b1;
+      end
+      if (u_sched.run_end[p] && u_sched.held_q[p] && !u_sched.counted_q[p] &&
+          u_sched.pending_q[p] && (access_sched_cfg.cost[p] != u_sched.cost_q[p])) begin
+        cover_end_repriced = 1'b1;
       end
     end
   end
@@ -230,6 +238,7 @@ module blh_sched_budget_formal
     if (rst_n) begin
       cover (cover_hold_shifting);
       cover (cover_release_held);
+      cover (cover_end_repriced);
     end
   end
 
