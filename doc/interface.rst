@@ -54,8 +54,8 @@ por_n    Resets the whole block, including the partition guard. All
          reset holding scan state.
 rst_n    Warm reset of everything in the ``clk`` domain except the
          partition guard. See `Warm reset`_.
-trst_n   Resets the TAP controller and the TCK half of the handshake
-         only. See `TAP`_.
+trst_n   Resets the TAP controller and the TAP status only. An access
+         in flight is still carried out. See `TAP`_.
 ======== =============================================================
 
 Warm reset
@@ -965,10 +965,15 @@ repeats an access that the core has granted.
 
 ``trst_n`` must be released with ``tms`` held high, as IEEE 1149.1
 recommends, so no TAP flop leaves its reset value on the release edge. The
-timing constraints rely on this. ``trst_n`` in mid-access resets the TAP side
-only. The core side either
-completes the access it has already taken, or never sees it, and the TAP's
-next access starts only after the handshake has returned to idle. ``por_n``
+timing constraints rely on this. ``trst_n`` in mid-access resets the TAP
+controller and the status, but it does not withdraw the access. The core
+carries it out exactly once, and status reports busy until the handshake has
+returned to idle, so an update before then is ignored. Once the access
+completes, status shows its done, error and read data as for any other
+access. The request and its acknowledge synchronizer are reset by ``por_n``
+only, because a withdrawn request could still be granted by the core, and its
+late acknowledge would complete the next access before the core had carried
+it out. ``por_n``
 puts the TAP in Test-Logic-Reset as ``trst_n`` does. The TAP leaves it two
 ``clk`` cycles after ``por_n`` rises, whether or not ``tck`` runs, so the first
 ``tck`` edge afterwards already steps the state machine.

@@ -69,15 +69,18 @@ module blh_tap_bridge
       .sync_rst_n (core_active_tck)
   );
 
-  // Bring the acknowledge into TCK. Its synchronizer resets to 1, so after a
-  // TCK reset the TAP waits for the core to show its real acknowledge before
-  // it starts another access.
+  // Bring the acknowledge into TCK. The request and this synchronizer are
+  // reset by por_n only, so trst_n never withdraws an access that the core
+  // may already hold. A withdrawn access could still be granted, and its late
+  // acknowledge would complete the TAP's next access early. Their release
+  // needs no synchronizer on tck, because no access starts before the TAP
+  // itself leaves reset.
   blh_sync #(
       .STAGES(2),
       .RESET_VALUE(1'b1)
   ) u_ack_sync (
       .clk     (tck),
-      .rst_n   (tck_rst_n),
+      .rst_n   (por_n),
       .async_in(ack_q),
       .sync_out(ack_tck)
   );
@@ -92,19 +95,24 @@ module blh_tap_bridge
   assign refuse = update_valid && !core_active_tck;
   assign complete = req_q && ack_tck;
 
+  always_ff @(posedge tck or negedge por_n) begin
+    if (!por_n) begin
+      req_q <= 1'b0;
+    end else if (start) begin
+      req_q <= 1'b1;
+    end else if (complete) begin
+      req_q <= 1'b0;
+    end
+  end
+
+  // Report the last access
   always_ff @(posedge tck or negedge tck_rst_n) begin
     if (!tck_rst_n) begin
-      req_q     <= 1'b0;
       done_q    <= 1'b0;
       error_q   <= 1'b0;
       refused_q <= 1'b0;
       rdata_q   <= '0;
     end else begin
-      if (start) begin
-        req_q <= 1'b1;
-      end else if (complete) begin
-        req_q <= 1'b0;
-      end
       if (start) begin
         done_q    <= 1'b0;
         error_q   <= 1'b0;

@@ -339,8 +339,7 @@ module blh_access_chk
       power_on_active && tap_reset_view
   ) |-> tap_reset_view);
 
-  // Remember a request the core has taken, because the core completes it
-  // even when a TCK reset drops the request before the acknowledge
+  // Remember a request the core has taken until its acknowledge
   always_ff @(posedge clk or negedge por_n) begin
     if (!por_n) begin
       req_taken_q <= 1'b0;

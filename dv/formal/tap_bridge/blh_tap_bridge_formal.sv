@@ -40,15 +40,13 @@ module blh_tap_bridge_formal
 
   logic [1:0] start_count_q;
   logic [1:0] grant_count_q;
-  logic [1:0] cancel_count_q;
   logic [1:0] owed;
   logic started_write_q;
   logic [ADDR_W-1:0] started_addr_q;
   logic [DATA_W-1:0] started_wdata_q;
   logic core_idle;
-  logic cancel;
   logic reset_since_start_q;
-  logic tap_reset_settling_q;
+  logic tap_reset_in_flight_q;
 
   blh_reset_ctrl u_reset_ctrl (
       .clk         (clk),
@@ -113,12 +111,10 @@ module blh_tap_bridge_formal
     read_rsp.rdata = read_data;
   end
 
-  // Count accesses started by the TAP, granted by the core, and withdrawn by
-  // a TAP reset before the core saw them
+  // Count accesses started by the TAP and granted by the core
   assign core_idle = (u_bridge.core_state_q == CORE_IDLE) && !u_bridge.ack_q &&
       (u_bridge.u_req_sync.sync_q == '0);
-  assign owed = start_count_q - grant_count_q - cancel_count_q;
-  assign cancel = (owed == 2'd1) && !u_bridge.req_q && core_idle;
+  assign owed = start_count_q - grant_count_q;
 
   always_ff @(posedge tck or negedge por_n) begin
     if (!por_n) begin
@@ -138,34 +134,9 @@ module blh_tap_bridge_formal
 
   always_ff @(posedge clk or negedge por_n) begin
     if (!por_n) begin
-      grant_count_q  <= '0;
-      cancel_count_q <= '0;
-    end else begin
-      if (tap_grant) begin
-        grant_count_q <= grant_count_q + 1'b1;
-      end
-      if (cancel && !tap_grant) begin
-        cancel_count_q <= cancel_count_q + 1'b1;
-      end
-    end
-  end
-
-  // Keep the TAP from updating REGACC until an access its reset cancelled has
-  // left both halves of the handshake. A real TAP needs Test-Logic-Reset, an
-  // IR scan and a DR capture, about 15 tck cycles or 180 clk cycles, before
-  // its next update, and the core holds a TAP access off for one snapshot at
-  // most outside a warm reset.
-  always_ff @(posedge clk or negedge tck_rst_n) begin
-    if (!tck_rst_n) begin
-      tap_reset_settling_q <= 1'b1;
-    end else if ((owed == 2'd0) && core_idle && (u_bridge.u_ack_sync.sync_q == '0)) begin
-      tap_reset_settling_q <= 1'b0;
-    end
-  end
-
-  always_comb begin
-    if (por_n && tap_reset_settling_q) begin
-      assume (!regacc_update);
+      grant_count_q <= '0;
+    end else if (tap_grant) begin
+      grant_count_q <= grant_count_q + 1'b1;
     end
   end
 
@@ -185,7 +156,7 @@ module blh_tap_bridge_formal
 
   // The TAP sees its access completed only once the core has carried it out
   always_ff @(posedge tck) begin
-    if (por_n && tck_rst_n && u_bridge.complete) begin
+    if (por_n && u_bridge.complete) begin
       assert (owed == 2'd0);
     end
   end
@@ -194,6 +165,7 @@ module blh_tap_bridge_formal
   always_comb begin
     if (por_n) begin
       if (owed == 2'd1) begin
+        assert (u_bridge.req_q);
         assert (u_bridge.core_state_q == CORE_IDLE || u_bridge.core_state_q == CORE_ISSUE);
         assert (!u_bridge.ack_q);
         assert (u_bridge.req_write_q == started_write_q && u_bridge.req_addr_q == started_addr_q);
@@ -209,12 +181,8 @@ module blh_tap_bridge_formal
         assert (u_bridge.core_state_q == CORE_ACK && u_bridge.ack_q);
         assert (u_bridge.u_ack_sync.sync_q != 2'b10);
       end
-      if (!u_bridge.req_q && (owed == 2'd1)) begin
-        assert (tap_reset_settling_q);
-      end
-      if (!u_bridge.req_q && !u_bridge.u_ack_sync.sync_q[1] &&
-          (u_bridge.ack_q || u_bridge.u_ack_sync.sync_q[0])) begin
-        assert (tap_reset_settling_q);
+      if (!u_bridge.req_q && !u_bridge.u_ack_sync.sync_q[1]) begin
+        assert (!u_bridge.ack_q && !u_bridge.u_ack_sync.sync_q[0]);
       end
       if (u_bridge.req_q && (owed == 2'd0)) begin
         assert (u_bridge.core_state_q == CORE_READ || u_bridge.core_state_q == CORE_ACK);
@@ -231,22 +199,29 @@ module blh_tap_bridge_formal
     end
   end
 
-  // See an access carried out after a warm reset, and one withdrawn by a
-  // TAP reset
+  // See an access carried out after a warm reset, and one carried out after
+  // a TAP reset that came before its grant
   always_ff @(posedge clk or negedge por_n) begin
     if (!por_n) begin
       reset_since_start_q <= 1'b0;
+      tap_reset_in_flight_q <= 1'b0;
     end else if (owed == 2'd0) begin
       reset_since_start_q <= 1'b0;
-    end else if (!core_rst_n) begin
-      reset_since_start_q <= 1'b1;
+      tap_reset_in_flight_q <= 1'b0;
+    end else begin
+      if (!core_rst_n) begin
+        reset_since_start_q <= 1'b1;
+      end
+      if (!trst_n) begin
+        tap_reset_in_flight_q <= 1'b1;
+      end
     end
   end
 
   always_comb begin
     if (por_n) begin
       cover (tap_grant && reset_since_start_q);
-      cover (cancel);
+      cover (tap_grant && tap_reset_in_flight_q);
       cover (u_bridge.complete && !started_write_q);
     end
   end

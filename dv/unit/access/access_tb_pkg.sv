@@ -1970,8 +1970,7 @@ package access_tb_pkg;
         tap.regacc_wait(status);
         check(!status[3], "handshake idle after trst_n");
         apb.read(A_UPDATE_MASK, data, error);
-        check(data == new_value || data == old_value, $sformatf(
-              "write cut by trst_n lands whole or not at all, %h", data));
+        check(data == new_value, $sformatf("write cut by trst_n still lands, %h", data));
         if (data == new_value) cut_landed++;
         model.value[A_UPDATE_MASK] = data;
         tap_write_checked(A_UPDATE_MASK, 32'h5, "TAP after trst_n");
