@@ -3,12 +3,11 @@
 module blh_formal_slice
   import blh_build_pkg::*;
   import blh_pkg::*;
-#(
-    parameter int unsigned PARTITION = 0
-) (
+(
     input  logic                              clk,
     input  logic                              por_n,
     input  logic                              rst_n,
+    input  logic            [     PART_W-1:0] part_index,
     output logic                              core_rst_n,
     output logic                              guard_freeze,
     input  logic                              phase_ref,
@@ -28,8 +27,13 @@ module blh_formal_slice
     input  logic                              part_quiesce_ack
 );
 
+  logic fabric_slice_phase_ref;
+
   // Warm reset sequence as in the top level
-  blh_reset_ctrl reset_ctrl (
+  blh_reset_ctrl #(
+      .FREEZE_LEAD (RESET_FREEZE_LEAD),
+      .FREEZE_TRAIL(RESET_FREEZE_TRAIL)
+  ) reset_ctrl (
       .clk         (clk),
       .por_n       (por_n),
       .rst_n       (rst_n),
@@ -37,29 +41,41 @@ module blh_formal_slice
       .core_rst_n  (core_rst_n)
   );
 
+  // Carry the phase reference through the fabric's control stages. The
+  // other fabric outputs stay free inputs, which covers every value their
+  // stages could hold.
+  blh_pipe #(
+      .STAGES(FABRIC_STAGES),
+      .data_t(logic)
+  ) phase_ref_pipe (
+      .clk     (clk),
+      .rst_n   (core_rst_n),
+      .pipe_in (phase_ref),
+      .pipe_out(fabric_slice_phase_ref)
+  );
+
   // Only instance of the slice in the proofs
-  blh_slice #(
-      .PARTITION(PARTITION)
-  ) slice (
-      .clk                   (clk),
-      .rst_n                 (core_rst_n),
-      .por_n                 (por_n),
-      .guard_freeze          (guard_freeze),
-      .phase_ref             (phase_ref),
-      .fabric_slice_snap_word(fabric_slice_snap_word),
-      .fabric_slice_glb_cfg  (fabric_slice_glb_cfg),
-      .fabric_slice_down     (fabric_slice_down),
-      .slice_fabric_up       (slice_fabric_up),
-      .part_scan_in          (part_scan_in),
-      .part_scan_out         (part_scan_out),
-      .part_scan_en          (part_scan_en),
-      .part_tp_en            (part_tp_en),
-      .part_cg_en            (part_cg_en),
-      .part_clamp            (part_clamp),
-      .part_reset_req        (part_reset_req),
-      .part_reset_done       (part_reset_done),
-      .part_quiesce_req      (part_quiesce_req),
-      .part_quiesce_ack      (part_quiesce_ack)
+  blh_slice slice (
+      .clk                     (clk),
+      .rst_n                   (core_rst_n),
+      .por_n                   (por_n),
+      .top_slice_part_index    (part_index),
+      .reset_slice_guard_freeze(guard_freeze),
+      .fabric_slice_phase_ref  (fabric_slice_phase_ref),
+      .fabric_slice_snap_word  (fabric_slice_snap_word),
+      .fabric_slice_glb_cfg    (fabric_slice_glb_cfg),
+      .fabric_slice_down       (fabric_slice_down),
+      .slice_fabric_up         (slice_fabric_up),
+      .part_scan_in            (part_scan_in),
+      .part_scan_out           (part_scan_out),
+      .part_scan_en            (part_scan_en),
+      .part_tp_en              (part_tp_en),
+      .part_cg_en              (part_cg_en),
+      .part_clamp              (part_clamp),
+      .part_reset_req          (part_reset_req),
+      .part_reset_done         (part_reset_done),
+      .part_quiesce_req        (part_quiesce_req),
+      .part_quiesce_ack        (part_quiesce_ack)
   );
 
 endmodule

@@ -15,13 +15,15 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang --top blh_formal_abort_bound blh_build_pkg_formal.sv blh_pkg.sv blh_sync.sv blh_reset_ctrl.sv blh_part_guard.sv blh_part_seq.sv blh_formal_abort_bound.sv
+read_slang --top blh_formal_abort_bound blh_build_pkg_formal.sv blh_pkg.sv blh_sync.sv blh_sync_hold.sv blh_reset_sync.sv blh_reset_ctrl.sv blh_part_guard.sv blh_part_seq.sv blh_formal_abort_bound.sv
 prep -top blh_formal_abort_bound
 
 [files]
 dv/formal/blh_build_pkg_formal.sv
 rtl/blh_pkg.sv
 rtl/common/blh_sync.sv
+rtl/common/blh_sync_hold.sv
+rtl/common/blh_reset_sync.sv
 rtl/common/blh_reset_ctrl.sv
 rtl/slice/blh_part_guard.sv
 rtl/slice/blh_part_seq.sv

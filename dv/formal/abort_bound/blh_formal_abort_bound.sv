@@ -19,8 +19,8 @@ module blh_formal_abort_bound
     input logic            [NUM_DOMAINS-1:0] engine_cg_en
 );
 
-  // Slice share of the 64-cycle bound, the rest being the scheduler and fabric
-  localparam int unsigned ABORT_BOUND = 64 - 3 - 2 * FABRIC_STAGES;
+  // Sequencer share of the 64-cycle bound, counted as the checker counts it
+  localparam int unsigned ABORT_BOUND = 64 - 3 - FABRIC_ROUND_TRIP;
   localparam int unsigned ENGINE_STOP = 8;
   localparam int unsigned TIMEOUT_LIMIT = 5;
   localparam int unsigned COUNT_W = 8;
@@ -38,6 +38,9 @@ module blh_formal_abort_bound
 
   logic core_rst_n;
   logic guard_freeze;
+  logic slice_por_n;
+  logic slice_rst_n;
+  logic guard_freeze_q;
   logic phase_ref;
   blh_guard_state_t guard_seq_state;
   blh_part_ctrl_t seq_guard_ctrl;
@@ -94,14 +97,38 @@ module blh_formal_abort_bound
     assume (glb_cfg.reset_timeout == reset_timeout);
   end
 
-  // Sequencer, guard and warm reset wired as in the slice
-  blh_reset_ctrl reset_ctrl (
+  // Warm reset sequence as in the top level
+  blh_reset_ctrl #(
+      .FREEZE_LEAD (RESET_FREEZE_LEAD),
+      .FREEZE_TRAIL(RESET_FREEZE_TRAIL)
+  ) reset_ctrl (
       .clk         (clk),
       .por_n       (por_n),
       .rst_n       (rst_n),
       .guard_freeze(guard_freeze),
       .core_rst_n  (core_rst_n)
   );
+
+  // Synchronize the resets and register the freeze as the slice does
+  blh_reset_sync por_sync (
+      .clk        (clk),
+      .async_rst_n(por_n),
+      .sync_rst_n (slice_por_n)
+  );
+
+  blh_reset_sync warm_sync (
+      .clk        (clk),
+      .async_rst_n(core_rst_n),
+      .sync_rst_n (slice_rst_n)
+  );
+
+  always_ff @(posedge clk or negedge slice_por_n) begin
+    if (!slice_por_n) begin
+      guard_freeze_q <= 1'b1;
+    end else begin
+      guard_freeze_q <= guard_freeze;
+    end
+  end
 
   assign scan_seq_ctrl = '{
           scan_en: engine_scan_en,
@@ -112,10 +139,13 @@ module blh_formal_abort_bound
           quiesce_req: 1'b1
       };
 
-  blh_part_seq part_seq (
+  // Sequencer and guard wired as in the slice
+  blh_part_seq #(
+      .REF_LATENCY(FABRIC_ONE_WAY)
+  ) part_seq (
       .clk             (clk),
-      .rst_n           (core_rst_n),
-      .guard_freeze    (guard_freeze),
+      .rst_n           (slice_rst_n),
+      .guard_freeze    (guard_freeze_q),
       .phase_ref       (phase_ref),
       .glb_cfg         (glb_cfg),
       .run_cfg         (run_cfg),
@@ -135,8 +165,8 @@ module blh_formal_abort_bound
 
   blh_part_guard part_guard (
       .clk            (clk),
-      .por_n          (por_n),
-      .guard_freeze   (guard_freeze),
+      .por_n          (slice_por_n),
+      .guard_freeze   (guard_freeze_q),
       .seq_guard_ctrl (seq_guard_ctrl),
       .seq_guard_flags(seq_guard_flags),
       .part_ctrl      (part_ctrl),
@@ -162,7 +192,7 @@ module blh_formal_abort_bound
   // Let the engine stop as the abort_slice proof shows, idle once the abort
   // has reached it for ENGINE_STOP cycles. Keep ENGINE_STOP equal there.
   always_ff @(posedge clk) begin
-    if (init_q || !core_rst_n || !seq_scan_abort) begin
+    if (init_q || !slice_rst_n || !seq_scan_abort) begin
       stop_count_q <= '0;
     end else if (stop_count_q != '1) begin
       stop_count_q <= stop_count_q + 1'b1;
@@ -170,7 +200,7 @@ module blh_formal_abort_bound
   end
 
   always_comb begin
-    if (!init_q && core_rst_n && seq_scan_abort && stop_count_q >= COUNT_W'(ENGINE_STOP)) begin
+    if (!init_q && slice_rst_n && seq_scan_abort && stop_count_q >= COUNT_W'(ENGINE_STOP)) begin
       assume (engine_idle);
     end
   end
@@ -190,7 +220,7 @@ module blh_formal_abort_bound
 
   // Count from the abort. A warm reset ends the count, and the recovery
   // after it is held to the same bound from the cycle the guard thaws.
-  assign thaw = freeze_q && !guard_freeze && part_ctrl.clamp && !part_ctrl.reset_req;
+  assign thaw = freeze_q && !guard_freeze_q && part_ctrl.clamp && !part_ctrl.reset_req;
 
   always_ff @(posedge clk) begin
     if (init_q) begin
@@ -200,14 +230,14 @@ module blh_formal_abort_bound
       thaw_count_q <= 1'b0;
       freeze_q <= 1'b0;
     end else begin
-      freeze_q <= guard_freeze;
+      freeze_q <= guard_freeze_q;
       if (abort_pending_q) begin
-        if (abort_target || guard_freeze) begin
+        if (abort_target || guard_freeze_q) begin
           abort_pending_q <= 1'b0;
         end else begin
           abort_count_q <= abort_count_q + 1'b1;
         end
-      end else if (!guard_freeze && !abort_target
+      end else if (!guard_freeze_q && !abort_target
           && (thaw || (ctrl.abort_run && abort_window))) begin
         abort_pending_q <= 1'b1;
         abort_count_q <= COUNT_W'(1);

@@ -51,11 +51,14 @@ module blh_formal_abort_slice
   logic part_reset_req;
   logic part_quiesce_req;
   logic init_q = 1'b1;
+  logic [PART_W-1:0] part_index;
   logic [1:0] phase_q;
   logic [TIMEOUT_W-1:0] quiesce_timeout;
   logic [TIMEOUT_W-1:0] reset_timeout;
   logic reset_req_q;
   logic reset_done_q;
+  logic slice_rst_n;
+  logic seq_freeze;
   logic [3:0] seq_state;
   logic [3:0] seq_state_q;
   logic seq_scan_abort;
@@ -101,10 +104,16 @@ module blh_formal_abort_slice
     assume (glb_cfg.reset_timeout == reset_timeout);
   end
 
+  // Tie the slice to any partition index
+  always_ff @(posedge clk) begin
+    part_index <= part_index;
+  end
+
   blh_formal_slice dut (
       .clk                   (clk),
       .por_n                 (por_n),
       .rst_n                 (rst_n),
+      .part_index            (part_index),
       .core_rst_n            (core_rst_n),
       .guard_freeze          (guard_freeze),
       .phase_ref             (phase_ref),
@@ -124,6 +133,8 @@ module blh_formal_abort_slice
       .part_quiesce_ack      (part_quiesce_ack)
   );
 
+  assign slice_rst_n = dut.slice.slice_rst_n;
+  assign seq_freeze = dut.slice.guard_freeze_q;
   assign seq_state = dut.slice.part_seq.state_q;
   assign seq_scan_abort = dut.slice.seq_scan_abort;
   assign scan_seq_idle = dut.slice.scan_seq_idle;
@@ -144,7 +155,7 @@ module blh_formal_abort_slice
 
   // Stop the engine within ENGINE_STOP cycles of the abort reaching it
   always_ff @(posedge clk) begin
-    if (init_q || !core_rst_n || !seq_scan_abort) begin
+    if (init_q || !slice_rst_n || !seq_scan_abort) begin
       stop_count_q <= '0;
     end else if (stop_count_q != '1) begin
       stop_count_q <= stop_count_q + 1'b1;
@@ -152,7 +163,7 @@ module blh_formal_abort_slice
   end
 
   always_comb begin
-    if (!init_q && core_rst_n && seq_scan_abort && stop_count_q >= COUNT_W'(ENGINE_STOP)) begin
+    if (!init_q && slice_rst_n && seq_scan_abort && stop_count_q >= COUNT_W'(ENGINE_STOP)) begin
       assert (scan_seq_idle);
     end
   end
@@ -167,11 +178,11 @@ module blh_formal_abort_slice
       && !(seq_state_q == SEQ_RESET_RAISE && seq_state == SEQ_RESET_HIGH);
 
   always_comb begin
-    if (init_q || !core_rst_n) begin
+    if (init_q || !slice_rst_n) begin
       stay = '0;
     end else if (wait_restart) begin
       stay = COUNT_W'(1);
-    end else if (guard_freeze || stay_q == '1) begin
+    end else if (seq_freeze || stay_q == '1) begin
       stay = stay_q;
     end else begin
       stay = stay_q + 1'b1;
@@ -205,7 +216,7 @@ module blh_formal_abort_slice
       && (seq_state != SEQ_FAULTED);
 
   always_comb begin
-    if (!init_q && core_rst_n && !guard_freeze && busy_state) begin
+    if (!init_q && slice_rst_n && !seq_freeze && busy_state) begin
       assert (stay <= stay_limit);
     end
   end
@@ -216,7 +227,7 @@ module blh_formal_abort_slice
       || (seq_state == SEQ_FAULTED && seq_state_q != SEQ_START));
 
   always_ff @(posedge clk) begin
-    if (init_q || !core_rst_n) begin
+    if (init_q || !slice_rst_n) begin
       done_due_q <= 1'b0;
     end else begin
       done_due_q <= run_end;
@@ -224,8 +235,8 @@ module blh_formal_abort_slice
   end
 
   always_comb begin
-    if (!init_q && core_rst_n) begin
-      assert (slice_up.status.done.valid == done_due_q);
+    if (!init_q && slice_rst_n) begin
+      assert (dut.slice.seq_status.done.valid == done_due_q);
     end
   end
 
@@ -242,7 +253,7 @@ module blh_formal_abort_slice
   always_ff @(posedge clk) begin
     if (init_q || !part_quiesce_req) begin
       abort_in_capture_q <= 1'b0;
-    end else if (slice_down.ctrl.abort_run && seq_state == SEQ_TEST && launch_issued_q
+    end else if (dut.slice.down_q.ctrl.abort_run && seq_state == SEQ_TEST && launch_issued_q
         && dut.slice.clk_ctrl.state_q == CLK_CAPTURE && dut.slice.clk_ctrl.remain_q != '0) begin
       abort_in_capture_q <= 1'b1;
     end

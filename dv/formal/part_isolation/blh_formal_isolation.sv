@@ -3,9 +3,7 @@
 module blh_formal_isolation
   import blh_build_pkg::*;
   import blh_pkg::*;
-#(
-    parameter int unsigned PARTITION = 0
-) (
+(
     input logic                             clk,
     input logic                             por_n,
     input logic                             rst_n,
@@ -18,6 +16,10 @@ module blh_formal_isolation
     input logic                             part_quiesce_ack
 );
 
+  // Sequencer state codes as numbered in blh_part_seq
+  localparam logic [3:0] SEQ_START = 4'd0;
+  localparam logic [3:0] SEQ_IDLE = 4'd1;
+
   logic core_rst_n;
   logic guard_freeze;
   blh_slice_up_t slice_up;
@@ -29,6 +31,7 @@ module blh_formal_isolation
   logic part_reset_req;
   logic part_quiesce_req;
   logic init_q = 1'b1;
+  logic [PART_W-1:0] part_index;
   logic selected_q;
   logic snapshot_seen_q;
   logic warm_reset_seen_q;
@@ -45,12 +48,17 @@ module blh_formal_isolation
     end
   end
 
-  blh_formal_slice #(
-      .PARTITION(PARTITION)
-  ) dut (
+  // Tie the slice to one partition index, any of them. A register without a
+  // reset value starts anywhere, so it is a free constant.
+  always_ff @(posedge clk) begin
+    part_index <= part_index;
+  end
+
+  blh_formal_slice dut (
       .clk                   (clk),
       .por_n                 (por_n),
       .rst_n                 (rst_n),
+      .part_index            (part_index),
       .core_rst_n            (core_rst_n),
       .guard_freeze          (guard_freeze),
       .phase_ref             (phase_ref),
@@ -70,7 +78,8 @@ module blh_formal_isolation
       .part_quiesce_ack      (part_quiesce_ack)
   );
 
-  // Remember whether the scheduler ever started a run here
+  // Remember whether the scheduler ever started a run here, and whether a
+  // warm reset followed a snapshot word for this partition
   always_ff @(posedge clk or negedge por_n) begin
     if (!por_n) begin
       selected_q <= 1'b0;
@@ -80,10 +89,10 @@ module blh_formal_isolation
       if (slice_down.ctrl.start) begin
         selected_q <= 1'b1;
       end
-      if (snap_word.valid && snap_word.partition == PART_W'(PARTITION)) begin
+      if (dut.slice.run_write) begin
         snapshot_seen_q <= 1'b1;
       end
-      if (guard_freeze) begin
+      if (snapshot_seen_q && !dut.slice.slice_rst_n) begin
         warm_reset_seen_q <= 1'b1;
       end
     end
@@ -102,18 +111,26 @@ module blh_formal_isolation
   // Strengthen the induction with the slice status
   always_comb begin
     if (!init_q && !selected_q) begin
-      assert (!slice_up.status.busy);
-      assert (!slice_up.status.out_of_service);
-      assert (!slice_up.status.recovering);
-      assert (!slice_up.status.faulted);
+      assert (!dut.slice.seq_status.busy);
+      assert (!dut.slice.seq_status.out_of_service);
+      assert (!dut.slice.seq_status.recovering);
+      assert (!dut.slice.seq_status.faulted);
       assert (!dut.slice.seq_unit_active);
+      assert (dut.slice.part_seq.state_q == SEQ_START || dut.slice.part_seq.state_q == SEQ_IDLE);
+    end
+  end
+
+  // Check that the slice takes the snapshot words of its own index only
+  always_comb begin
+    if (!init_q && dut.slice.snap_word_q.valid) begin
+      assert (dut.slice.run_write == (dut.slice.snap_word_q.partition == part_index));
     end
   end
 
   // Show the premise is not empty and the ports can move
   always_comb begin
     if (!init_q) begin
-      cover (!selected_q && snapshot_seen_q && warm_reset_seen_q && !guard_freeze);
+      cover (!selected_q && warm_reset_seen_q && !dut.slice.guard_freeze_q);
       cover (selected_q && part_clamp);
     end
   end

@@ -2,33 +2,31 @@
 
 [tasks]
 prove
-prove_last
 cover
 
 [options]
 prove: mode prove
-prove: depth 8
-prove_last: mode prove
-prove_last: depth 8
+prove: depth 20
 cover: mode cover
 cover: depth 30
 multiclock off
 
 [engines]
 prove: smtbmc yices
-prove_last: smtbmc yices
 cover: smtbmc yices
 
 [script]
-~prove_last: read_slang --top blh_formal_isolation blh_build_pkg_formal.sv blh_pkg.sv blh_sync.sv blh_fifo.sv blh_reset_ctrl.sv blh_part_guard.sv blh_part_seq.sv blh_prpg.sv blh_decomp.sv blh_compactor.sv blh_misr.sv blh_clk_ctrl.sv blh_pat_seq.sv blh_slice.sv blh_formal_slice.sv blh_formal_isolation.sv
-prove_last: read_slang -G PARTITION=1 --top blh_formal_isolation blh_build_pkg_formal.sv blh_pkg.sv blh_sync.sv blh_fifo.sv blh_reset_ctrl.sv blh_part_guard.sv blh_part_seq.sv blh_prpg.sv blh_decomp.sv blh_compactor.sv blh_misr.sv blh_clk_ctrl.sv blh_pat_seq.sv blh_slice.sv blh_formal_slice.sv blh_formal_isolation.sv
+read_slang --top blh_formal_isolation blh_build_pkg_formal.sv blh_pkg.sv blh_sync.sv blh_sync_hold.sv blh_reset_sync.sv blh_fifo.sv blh_pipe.sv blh_reset_ctrl.sv blh_part_guard.sv blh_part_seq.sv blh_prpg.sv blh_decomp.sv blh_compactor.sv blh_misr.sv blh_clk_ctrl.sv blh_pat_seq.sv blh_slice.sv blh_formal_slice.sv blh_formal_isolation.sv
 prep -top blh_formal_isolation
 
 [files]
 dv/formal/blh_build_pkg_formal.sv
 rtl/blh_pkg.sv
 rtl/common/blh_sync.sv
+rtl/common/blh_sync_hold.sv
+rtl/common/blh_reset_sync.sv
 rtl/common/blh_fifo.sv
+rtl/common/blh_pipe.sv
 rtl/common/blh_reset_ctrl.sv
 rtl/slice/blh_part_guard.sv
 rtl/slice/blh_part_seq.sv

@@ -24,8 +24,11 @@ module blh_formal_release
     HANDSHAKE_COMPLETE  = 3'd4
   } handshake_e;
 
+  localparam int unsigned RELEASE_AGE_W = $clog2(SLICE_FREEZE_TRAIL + 1);
+
   logic core_rst_n;
   logic guard_freeze;
+  logic slice_freeze;
   blh_slice_up_t slice_up;
   logic [NUM_CHAINS-1:0] part_scan_in;
   logic part_scan_en;
@@ -35,6 +38,7 @@ module blh_formal_release
   logic part_reset_req;
   logic part_quiesce_req;
   logic init_q = 1'b1;
+  logic [PART_W-1:0] part_index;
   handshake_e handshake_q;
   handshake_e handshake_d;
   logic clamp_q;
@@ -43,6 +47,12 @@ module blh_formal_release
   logic freeze_q;
   logic frozen_in_run_q;
   logic clamp_release;
+  logic slice_por_n;
+  logic slice_rst_n;
+  logic slice_rst_n_q;
+  logic [SLICE_FREEZE_LEAD:1] freeze_history_q;
+  logic [RELEASE_AGE_W-1:0] release_age_q;
+  logic [RELEASE_AGE_W-1:0] release_age;
 
   // Start from a power-on reset, the only one that may drop the clamp at once
   always_ff @(posedge clk) begin
@@ -53,10 +63,16 @@ module blh_formal_release
     assume (por_n == !init_q);
   end
 
+  // Tie the slice to any partition index
+  always_ff @(posedge clk) begin
+    part_index <= part_index;
+  end
+
   blh_formal_slice dut (
       .clk                   (clk),
       .por_n                 (por_n),
       .rst_n                 (rst_n),
+      .part_index            (part_index),
       .core_rst_n            (core_rst_n),
       .guard_freeze          (guard_freeze),
       .phase_ref             (phase_ref),
@@ -75,6 +91,9 @@ module blh_formal_release
       .part_quiesce_req      (part_quiesce_req),
       .part_quiesce_ack      (part_quiesce_ack)
   );
+
+  // Judge the freeze where the guard sees it, behind the slice's boundary flop
+  assign slice_freeze = dut.slice.guard_freeze_q;
 
   // Let the partition answer reset_req as a four-phase handshake: reset_done
   // rises only after reset_req was seen high and falls only after it was
@@ -131,10 +150,10 @@ module blh_formal_release
       clamp_q <= part_clamp;
       reset_req_q <= part_reset_req;
       reset_done_q <= part_reset_done;
-      freeze_q <= guard_freeze;
+      freeze_q <= slice_freeze;
       if (!part_clamp) begin
         frozen_in_run_q <= 1'b0;
-      end else if (guard_freeze && part_scan_en) begin
+      end else if (slice_freeze && part_scan_en) begin
         frozen_in_run_q <= 1'b1;
       end
     end
@@ -150,11 +169,46 @@ module blh_formal_release
     end
   end
 
+  // Follow the slice's own resets and the freeze at its guard
+  assign slice_por_n = dut.slice.slice_por_n;
+  assign slice_rst_n = dut.slice.slice_rst_n;
+
+  always_ff @(posedge clk) begin
+    if (init_q) begin
+      slice_rst_n_q <= 1'b0;
+      freeze_history_q <= '0;
+      release_age_q <= '1;
+    end else begin
+      slice_rst_n_q <= slice_rst_n;
+      freeze_history_q <= {freeze_history_q[SLICE_FREEZE_LEAD-1:1], slice_freeze};
+      release_age_q <= release_age + ((release_age != '1) ? 1'b1 : 1'b0);
+    end
+  end
+
+  assign release_age = (slice_rst_n && !slice_rst_n_q) ? '0 : release_age_q;
+
+  // Check the freeze margins at the slice flops: frozen through the warm
+  // reset, SLICE_FREEZE_LEAD cycles ahead of it and SLICE_FREEZE_TRAIL cycles
+  // from its release
+  always_comb begin
+    if (!init_q && slice_por_n) begin
+      if (!slice_rst_n) begin
+        assert (slice_freeze);
+      end
+      if (slice_rst_n_q && !slice_rst_n) begin
+        assert (freeze_history_q == '1);
+      end
+      if (slice_rst_n && int'(release_age) < int'(SLICE_FREEZE_TRAIL)) begin
+        assert (slice_freeze);
+      end
+    end
+  end
+
   // Show a release after a plain run and after a warm reset in mid-shift
   always_comb begin
     if (!init_q) begin
       cover (clamp_release && !frozen_in_run_q);
-      cover (guard_freeze && part_scan_en);
+      cover (slice_freeze && part_scan_en);
       cover (clamp_release && frozen_in_run_q);
     end
   end

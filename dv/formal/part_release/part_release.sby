@@ -8,7 +8,7 @@ cover
 prove: mode prove
 prove: depth 1
 cover: mode cover
-cover: depth 40
+cover: depth 50
 multiclock off
 
 [engines]
@@ -16,14 +16,17 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang --top blh_formal_release blh_build_pkg_formal.sv blh_pkg.sv blh_sync.sv blh_fifo.sv blh_reset_ctrl.sv blh_part_guard.sv blh_part_seq.sv blh_prpg.sv blh_decomp.sv blh_compactor.sv blh_misr.sv blh_clk_ctrl.sv blh_pat_seq.sv blh_slice.sv blh_formal_slice.sv blh_formal_release.sv
+read_slang --top blh_formal_release blh_build_pkg_formal.sv blh_pkg.sv blh_sync.sv blh_sync_hold.sv blh_reset_sync.sv blh_fifo.sv blh_pipe.sv blh_reset_ctrl.sv blh_part_guard.sv blh_part_seq.sv blh_prpg.sv blh_decomp.sv blh_compactor.sv blh_misr.sv blh_clk_ctrl.sv blh_pat_seq.sv blh_slice.sv blh_formal_slice.sv blh_formal_release.sv
 prep -top blh_formal_release
 
 [files]
 dv/formal/blh_build_pkg_formal.sv
 rtl/blh_pkg.sv
 rtl/common/blh_sync.sv
+rtl/common/blh_sync_hold.sv
+rtl/common/blh_reset_sync.sv
 rtl/common/blh_fifo.sv
+rtl/common/blh_pipe.sv
 rtl/common/blh_reset_ctrl.sv
 rtl/slice/blh_part_guard.sv
 rtl/slice/blh_part_seq.sv
