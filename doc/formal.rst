@@ -30,9 +30,15 @@ Parameter                Value   Reason
 
 The slice alone also elaborates with 8 chains, but one package serves every
 harness. The slice is instantiated only in ``dv/formal/blh_formal_slice.sv``,
-together with the warm reset sequencer ``blh_reset_ctrl`` that drives its
-``rst_n`` and ``guard_freeze`` as the top level does. A change to the slice
-ports is made there once.
+which connects it as ``blh_lbist`` does. The warm reset sequencer
+``blh_reset_ctrl`` takes its freeze lead and trail from ``blh_pkg`` and drives
+the slice's ``rst_n`` and its freeze input directly. ``phase_ref`` passes the
+fabric's control stages (``FABRIC_STAGES`` flops of ``blh_pipe``, reset with
+the central units), so the slice counts its phase from a reference that is
+``FABRIC_ONE_WAY`` cycles late, as in the builds. The other fabric outputs are
+left as free inputs, which covers every value their stages could hold. The
+harness chooses the partition index on ``top_slice_part_index``. A change to
+the slice ports is made there once.
 
 Running the proofs
 ------------------
@@ -69,8 +75,9 @@ in the ``.sby`` file and the table below.
 Results
 -------
 
-All tasks passed. The times were measured with ``make formal`` on four
-cores, 84 s of wall time for the nine tasks together.
+All tasks passed. The times were measured on four cores with ``make formal
+FORMAL_HARNESS='part_*'`` (131 s of wall time) and ``make formal
+FORMAL_HARNESS='abort_*'`` (17 s), while other jobs loaded the machine.
 
 .. list-table::
    :header-rows: 1
@@ -82,30 +89,82 @@ cores, 84 s of wall time for the nine tasks together.
      - Time
      - Make target
    * - Partition isolation
-     - ``blh_slice`` with ``blh_reset_ctrl``, partitions 0 and 1 (one task
-       each), formal build
-     - Proved, k-induction of length 8
-     - 7 s each
+     - ``blh_slice`` with ``blh_reset_ctrl``, any constant partition index
+       (one task), formal build
+     - Proved, k-induction of length 20
+     - 8 s
      - ``make formal FORMAL_HARNESS=part_isolation``
-   * - Return to mission mode
-     - ``blh_slice`` with ``blh_reset_ctrl``, formal build
+   * - Return to mission mode, freeze margins at the slice flops
+     - ``blh_slice`` with ``blh_reset_ctrl``, any partition index, formal
+       build
      - Proved, PDR
      - 9 s
      - ``make formal FORMAL_HARNESS=part_release``
-   * - Bounded abort, 59 cycles at the slice
-     - ``blh_part_seq``, ``blh_part_guard`` and ``blh_reset_ctrl``, engine
-       free within the engine-stop lemma, formal build
+   * - Bounded abort, 57 cycles at the sequencer
+     - ``blh_part_seq``, ``blh_part_guard``, ``blh_reset_ctrl`` and the
+       slice's reset synchronizers and freeze flop, engine free within the
+       engine-stop lemma, formal build
      - Proved, PDR
      - 10 s
      - ``make formal FORMAL_HARNESS=abort_bound``
    * - Engine stop, waits within their timeouts, run end reported
-     - ``blh_slice`` with ``blh_reset_ctrl``, timeouts 0 to 5, formal build
+     - ``blh_slice`` with ``blh_reset_ctrl``, timeouts 0 to 5, any partition
+       index, formal build
      - Proved, PDR
-     - 14 s
+     - 10 s
      - ``make formal FORMAL_HARNESS=abort_slice``
 
-Every harness has a cover task of depth 30 or 40, and each reached all of its
-covers (part_release took 66 s, the others up to 15 s).
+Every harness has a cover task, and each reached all of its covers.
+
+=============== ===== ======================= ========
+Cover task      Depth Deepest cover reached   Time
+=============== ===== ======================= ========
+part_isolation  30    step 15                 10 s
+part_release    50    step 46                 130 s
+abort_bound     40    step 28                 4 s
+abort_slice     40    step 24                 15 s
+=============== ===== ======================= ========
+
+The release cover after a warm reset in mid-shift sets the run time of
+``make formal`` for these harnesses. Its trace runs through the freeze lead,
+the reset controller's trail, the slice's own synchronizer, the recovery's
+settle of 4 cycles and both synchronized reset handshakes.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each fault below was applied to a copy of the repository under ``build/``,
+and the proof named was run on the copy. Every one failed with a
+counterexample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Fault
+     - Proof
+     - Assertion that failed
+   * - ``RESET_FREEZE_LEAD`` one cycle short in ``blh_pkg``
+     - part_release
+     - Freeze lead at the slice flops (step 12)
+   * - ``RESET_FREEZE_TRAIL`` one cycle short in ``blh_pkg``
+     - part_release
+     - Freeze trail at the slice flops (step 9)
+   * - The sequencer leaves its reset-high wait without ``reset_done``
+     - part_release
+     - Clamp released before the handshake completed (step 21)
+   * - The sequencer ignores an abort in test
+     - abort_bound
+     - Abort count above 57 (step 75)
+   * - The sequencer starts a run on a hold as well as a start
+     - part_isolation
+     - Sequencer of a partition never started leaves idle (step 12)
+   * - The slice takes every snapshot word, whatever its partition
+     - part_isolation
+     - Snapshot word against the partition index (step 7)
+   * - The quiesce wait never expires
+     - abort_slice
+     - Wait within its timeout (step 14)
 
 Properties
 ----------
@@ -113,17 +172,24 @@ Properties
 Partition isolation
 ~~~~~~~~~~~~~~~~~~~
 
-Once ``por_n`` has been low, a partition whose slice has never received a
-start keeps ``scan_en``, ``tp_en``, every ``cg_en``, ``clamp``,
-``reset_req``, ``quiesce_req`` and ``scan_in`` at their mission values in
-every cycle. Every other slice input is free, including ``por_n`` and
+The partition index on ``top_slice_part_index`` is a free constant, so one
+proof covers every slice position. Once ``por_n`` has been low, a partition
+whose slice has never received a start keeps ``scan_en``, ``tp_en``, every
+``cg_en``, ``clamp``, ``reset_req``, ``quiesce_req`` and ``scan_in`` at their
+mission values in every cycle. Every other slice input is free, including ``por_n`` and
 ``rst_n`` after the first cycle, the phase reference, abort, recover, hold and
 rerun commands, snapshot words for any partition, table replies, ATE beats,
 credits and both acknowledges. The induction is strengthened by asserting,
-for the same partition, that the slice reports neither busy, out of service,
-recovering nor faulted, and that its units are not active. The covers show a
-warm reset and a snapshot word for the partition while it stays unselected,
-and a clamp after a start.
+for the same partition, that the sequencer reports neither busy, out of
+service, recovering nor faulted, that it is in its start or idle state, and
+that the slice's units are not active. The sequencer state is needed because
+the guard and the sequencer leave reset on different synchronizers. A
+second check compares every snapshot word that reaches the slice with the
+chosen index, and the run registers take the word exactly when the two match.
+The induction length of 20 lets the base case reach the first cycles after
+the slice leaves reset, so a fault there shows as a counterexample. The
+covers show a snapshot word taken by the slice, followed by a warm reset and
+the thaw, while the partition stays unselected, and a clamp after a start.
 
 Return to mission mode
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -133,9 +199,17 @@ The harness follows the reset handshake at the ports. It restarts whenever
 low, and is complete once ``reset_done`` has been high with ``reset_req``,
 ``reset_req`` has fallen and ``reset_done`` has fallen. Every fall of
 ``clamp`` must find the handshake complete and the guard not frozen in the
-cycle before. ``por_n`` is low only in the first cycle, because a power-on
+cycle before. The freeze is taken where the guard sees it, behind the slice's
+boundary flop. ``por_n`` is low only in the first cycle, because a power-on
 reset drops the clamp by design. The covers show a release after a plain run
 and after a warm reset that froze the partition in mid-shift.
+
+The same harness checks the freeze margins at the slice's flops. Whenever the
+slice's own warm reset (after its synchronizer) is asserted, the guard's
+freeze flop is set. It has been set for ``SLICE_FREEZE_LEAD`` (2) cycles when
+that reset asserts, and it stays set for ``SLICE_FREEZE_TRAIL`` (4) cycles
+from its release. A power-on reset of the slice is left out, as in the
+checker.
 
 Bounded abort
 ~~~~~~~~~~~~~
@@ -144,28 +218,33 @@ An abort that reaches the slice from the quiesce request until
 ``reset_done`` rises starts a count. The count ends when the ports show
 ``clamp`` and ``reset_req`` high with ``scan_en`` and ``tp_en`` low, or
 ``quiesce_req`` withdrawn from a partition that never left mission mode, or
-the partition faulted by a reset timeout. It must end within 59 cycles,
-which is the slice share of the 64-cycle requirement after the scheduler and
-one fabric stage each way (the same figure as the checker's
-``ABORT_BOUND``). A warm reset ends the count. The recovery after it is then
+the partition faulted by a reset timeout. It must end within 57 cycles,
+which is the checker's ``ABORT_BOUND`` of ``64 - 3 - FABRIC_ROUND_TRIP``: the
+64-cycle requirement at the top, less the scheduler's 3 cycles and a fabric
+round trip of 4 cycles in the formal build. The count starts at the
+sequencer's own input, behind the slice's boundary flop. A warm reset ends
+the count. The recovery after it is then
 held to the same bound from the cycle the guard thaws, because recovery
 ignores the abort and completes the exit by itself. In recovery the count
 applies only while the frozen ``clamp`` is high, since a released clamp means
 ``reset_done`` had already risen.
 
 This bound is proved on the sequencer, guard and warm reset sequencer, with
-the engine outputs free except for one rule: once the sequencer has held its
-abort to the engine for 8 cycles, the engine reports idle. The
-``abort_slice`` harness proves that rule on the whole slice. The proof fails
-at a bound of 12 cycles and passes at 16, so the bound has margin.
+the slice's two reset synchronizers and its freeze flop copied into the
+harness around them. The engine outputs are free except for one rule: once
+the sequencer has held its abort to the engine for 8 cycles, the engine
+reports idle. The ``abort_slice`` harness proves that rule on the whole
+slice. The proof fails at a bound of 15 cycles and passes at 16, so the
+sequencer needs at most 16 of its 57 cycles.
 
 ``abort_slice`` also proves that every sequencer state other than idle, test
 and faulted is left in time. The quiesce waits last at most the quiesce
 timeout plus one cycle, the reset waits at most the reset timeout plus five
 cycles (a reference period for the clock change and the scan-enable
 settle), the reference waits at most four cycles, and every other state one
-cycle. Every entry into done, or into faulted from a run, gives the slice's
-done report in the next cycle, so a handshake whose acknowledge never comes
+cycle. Every entry into done, or into faulted from a run, gives the
+sequencer's done report in the next cycle (the slice's output flop adds one
+more before the fabric), so a handshake whose acknowledge never comes
 ends in its timeout and the scheduler releases the run's cost. The covers
 show an abort in a capture window after the launch pulse was issued and
 before the capture pulse, a quiesce timeout and a reset timeout.
@@ -185,6 +264,9 @@ Inputs are constrained only where the specification rules them out.
    * - ``por_n`` low in the first cycle
      - All
      - The proofs start from a power-on reset
+   * - ``top_slice_part_index`` constant, any value
+     - part_isolation, part_release, abort_slice
+     - The top level ties it per slice
    * - ``por_n`` high after the first cycle
      - part_release, abort_slice, abort_bound
      - ``por_n`` resets the partition too and drops the clamp by design
@@ -238,13 +320,20 @@ versions reset with the warm reset, so they differ where noted.
      - ``blh_part_seq_chk``
      - ``wait_within_timeout``, counting a timeout rewritten during a wait at
        its largest value, and ``run_end_reported``.
+   * - Freeze margins
+     - ``blh_slice_reset_chk``
+     - ``frozen_in_warm_reset``, ``freeze_leads_reset`` and
+       ``freeze_trails_release``.
 
 Limits
 ------
 
-* Isolation is proved once for each partition index of the formal build,
-  because the slice still takes its index as a parameter. Once the index
-  arrives on a port, the harness can leave it free in one task.
+* The isolation harness's check of snapshot words against the partition
+  index has no concurrent twin, because ``blh_slice_chk`` is not bound to the
+  index or the registered snapshot word.
+* ``abort_bound`` copies the slice's reset synchronizers and freeze flop
+  instead of instantiating the slice. A change to them in ``blh_slice`` needs
+  the same change in that harness.
 * The harnesses name sequencer and clock controller states by the codes in
   ``blh_part_seq`` and ``blh_clk_ctrl``. Renumbering those states needs the
   same change in the harnesses.
