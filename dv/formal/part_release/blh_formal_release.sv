@@ -187,9 +187,9 @@ module blh_formal_release
 
   assign release_age = (slice_rst_n && !slice_rst_n_q) ? '0 : release_age_q;
 
-  // Check the freeze margins at the slice flops: frozen through the warm
-  // reset, SLICE_FREEZE_LEAD cycles ahead of it and SLICE_FREEZE_TRAIL cycles
-  // from its release
+  // Check the freeze margins at the slice flops. The guard stays frozen
+  // through the warm reset, for SLICE_FREEZE_LEAD cycles before it and for
+  // SLICE_FREEZE_TRAIL cycles from its release.
   always_comb begin
     if (!init_q && slice_por_n) begin
       if (!slice_rst_n) begin
