@@ -19,8 +19,10 @@ class blh_top_scoreboard;
   // Set once the run has been told to end; scan_in is not compared after it
   bit ending[PARTS];
   longint unsigned aborted_at[PARTS];
-  // Cycles an abort input may take to reach the slice's pulse generation
-  int unsigned abort_latency = 4;
+  // Cycles after the abort input in which a shift pulse may still come: the
+  // abort takes one way through the fabric and the slice's boundary flop,
+  // and a 1:4 enable window open when it arrives completes three cycles later
+  int unsigned abort_latency = 2 + blh_pkg::FABRIC_ONE_WAY + 3;
   blh_chain_bits_t unloads[PARTS][$];
 
   // Capture dump of partition 0
@@ -166,9 +168,10 @@ class blh_top_scoreboard;
     if (keep_unloads[p]) unloads[p].push_back(vif.scan_out[p]);
     shift_index[p]++;
 
-    // A window already open when the abort exit starts completes with scan_in
-    // at 0, and the reset that follows discards what it shifted
-    if (ending[p]) return;
+    // scan_in is not specified from the abort input on, and a window already
+    // open when the exit starts completes with scan_in at 0. The reset that
+    // follows discards what either shifted.
+    if (ending[p] || aborted[p]) return;
     if (index >= expected[p].shifts.size()) begin
       if (index == expected[p].shifts.size()) begin
         blh_top_log::error($sformatf(

@@ -968,9 +968,6 @@ task random_traffic();
   traffic_budget = 'hFFFF;
   env.scoreboard.budget_settle = settle;
 
-  // An abort reaches the slice within four cycles, and a 1:4 enable window
-  // already open then completes up to three cycles later
-  env.scoreboard.abort_latency = 4 + 3;
   env.apb.write(blh_top_regs::HOLD_LIMIT, 32'(traffic_hold_limit));
   env.apb.write(blh_top_regs::LOG_STALL_LIMIT, 32'hFFFF);
   env.apb.write(blh_top_regs::IRQ_ENABLE, 32'h1F);

@@ -1121,7 +1121,8 @@ class blh_slice_tests;
       return;
     end
     boundary   = windows[1] - start;
-    stop_bound = run.model.overhead() + 2 * run.cfg.divider + 3;
+    // The slice's boundary flop on the hold input adds one cycle
+    stop_bound = run.model.overhead() + 2 * run.cfg.divider + 4;
     worst_stop = 0;
 
     // Hold at every cycle around the boundary window
