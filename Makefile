@@ -44,6 +44,17 @@ NUM_CORES ?= $(shell nproc)
 # Mutant rows that survive today, each listed in the README's known issues
 KNOWN_SURVIVORS ?= M27
 
+# Code coverage. Every simulation build of make test takes these flags, and
+# every run writes its coverage.dat into its own build folder. The mutant runs
+# build with COVERAGE=0.
+COVERAGE ?= 1
+COVERAGE_FLAGS = $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-toggle --coverage-expr \
+	--coverage-user --coverage-max-width 4096 dv/coverage/blh_coverage.vlt)
+COVERAGE_SOURCES = $(if $(filter 1,$(COVERAGE)),dv/coverage/blh_fsm_cov.sv dv/coverage/blh_slice_cov.sv \
+	dv/coverage/blh_cov_binds.sv)
+COVERAGE_TOP_SOURCES = $(if $(filter 1,$(COVERAGE)),dv/coverage/blh_top_cov.sv)
+coverage_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(1))
+
 # Mutant rows run against the tests of units whose own tests pass
 MUTANT_TESTS ?= test-access-small,test-diag-small,test-fabric-small,test-part-seq-small,test-sched-small,test-slice SLICE_BUILDS=small
 
@@ -75,7 +86,8 @@ test:
 
 .PHONY: test-common
 test-common:
-	SEED=$(SEED) scripts/run_tests.sh $(COMMON_TESTS)
+	SEED=$(SEED) COVERAGE_FLAGS="$(COVERAGE_FLAGS)" COVERAGE_SOURCES="$(COVERAGE_SOURCES)" \
+	  scripts/run_tests.sh $(COMMON_TESTS)
 
 # Elaborate each build in Yosys and reject latches, loops and bad drivers
 elab: $(ELAB)
@@ -90,7 +102,7 @@ $(ELAB): elab-%:
 
 # Run the mutant table for the units whose own tests pass
 mutants:
-	python3 scripts/mutants.py run --tests "$(MUTANT_TESTS)" --known "$(KNOWN_SURVIVORS)"
+	COVERAGE=0 python3 scripts/mutants.py run --tests "$(MUTANT_TESTS)" --known "$(KNOWN_SURVIVORS)"
 
 # Run only the rows proved equivalent with eqy
 MUTANT_PROOF_OUT ?= $(BUILD_DIR)/mutant-proofs
@@ -133,6 +145,51 @@ $(TIMING): timing-%:
 	    || { tail -n 20 $(TIMING_OUT)/$*.$$corner.log; exit 1; }; \
 	  grep '^sta:' $(TIMING_OUT)/$*.$$corner.log; \
 	done
+
+# Merge the coverage data of make test and check it per RTL unit
+COVERAGE_BUILDS ?= $(BUILDS)
+COVERAGE_OUT ?= $(BUILD_DIR)/coverage
+COVERAGE_EXCLUSIONS ?= dv/coverage/exclusions.txt
+# Units and cover points under target today, each listed in the README's known issues
+COVERAGE_KNOWN_MISSES ?=
+
+coverage_name = $(firstword $(subst :, ,$(1)))
+coverage_build = $(or $(word 2,$(subst :, ,$(1))),small)
+coverage_top_dats = $(foreach test,$(TOP_TESTS),$(TOP_OUT)/$(1)/$(test)/coverage.dat)
+coverage_dats = $(call coverage_top_dats,$(1)) \
+	$(foreach test,$(SLICE_TESTS),$(SLICE_OUT)/$(1)/coverage/$(test).dat) \
+	$(foreach test,$(SLICE_UNITS_TESTS),$(SLICE_UNITS_OUT)/$(1)/$(test)/coverage.dat) \
+	$(ACCESS_OUT)/coverage_$(1).dat \
+	$(DIAG_BUILD_DIR)/$(1)/coverage.dat \
+	$(DIAG_BUILD_DIR)/record-$(1)/coverage.dat \
+	$(FABRIC_OUT)/$(1)/coverage.dat \
+	$(PART_SEQ_OUT)/$(1)/coverage.dat \
+	$(SCHED_BUILD_DIR)/$(1)/coverage.dat \
+	$(foreach spec,$(COMMON_TESTS),$(if $(filter $(1),$(call coverage_build,$(spec))),\
+	  build/tests/$(1)/$(call coverage_name,$(spec))/coverage.dat))
+
+.PHONY: coverage
+coverage:
+	@echo "=== coverage: merge the data of make test, $(COVERAGE_BUILDS) build"
+	@rm -rf $(COVERAGE_OUT); mkdir -p $(COVERAGE_OUT)
+	@$(foreach build,$(COVERAGE_BUILDS),printf '%s\n' $(call coverage_dats,$(build)) \
+	  > $(COVERAGE_OUT)/expected_$(build).txt; \
+	  printf '%s\n' $(call coverage_top_dats,$(build)) > $(COVERAGE_OUT)/expected_$(build)_top.txt;)
+	@for list in $(COVERAGE_OUT)/expected_*.txt; do \
+	  name=$${list##*/expected_}; name=$${name%.txt}; \
+	  files=$$(while read -r file; do [[ -f $$file ]] && echo $$file; done < $$list); \
+	  if [[ -n $$files ]]; then \
+	    verilator_coverage --write $(COVERAGE_OUT)/$$name.dat $$files || exit 1; \
+	  fi; \
+	done
+	@dats=$$(ls $(COVERAGE_OUT)/*.dat 2> /dev/null | grep -v _top.dat); \
+	if [[ -n $$dats ]]; then \
+	  verilator_coverage --write $(COVERAGE_OUT)/merged.dat $$dats && \
+	  verilator_coverage --annotate $(COVERAGE_OUT)/annotated --annotate-min 1 \
+	    $(COVERAGE_OUT)/merged.dat > $(COVERAGE_OUT)/annotate.log 2>&1; \
+	fi
+	python3 scripts/coverage_report.py --out $(COVERAGE_OUT) --builds "$(COVERAGE_BUILDS)" \
+	  --exclusions $(COVERAGE_EXCLUSIONS) --known "$(COVERAGE_KNOWN_MISSES)"
 
 clean:
 	rm -rf $(BUILD_DIR) obj_dir

@@ -10,6 +10,9 @@ seed=${SEED:-1}
 jobs=${JOBS:-2}
 sim_timeout=${TEST_TIMEOUT:-1200}
 out_root=${TESTS_OUT:-build/tests}
+# Take the coverage flags from the Makefile
+read -r -a coverage_flags <<< "${COVERAGE_FLAGS:-}"
+read -r -a coverage_sources <<< "${COVERAGE_SOURCES:-}"
 passed=0
 failed=0
 failures=()
@@ -47,8 +50,8 @@ for spec in "$@"; do
 
   # Compile with assertions on and random initial values
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-assign unique --x-initial unique -j "$jobs" \
-    -f "rtl/blh_lbist_$build.f" -f rtl/blh_chk.f "${tb_args[@]}" \
+    --x-assign unique --x-initial unique -j "$jobs" "${coverage_flags[@]}" \
+    -f "rtl/blh_lbist_$build.f" -f rtl/blh_chk.f "${tb_args[@]}" "${coverage_sources[@]}" \
     --top-module "$name" --Mdir "$out/obj" -o sim >"$out/build.log" 2>&1; then
     tail -n 20 "$out/build.log"
     echo "FAIL $spec: build failed, see $out/build.log"
@@ -58,8 +61,11 @@ for spec in "$@"; do
   fi
 
   # Run from a random initial state on a fixed seed
-  timeout "$sim_timeout" "$out/obj/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    2>&1 | tee "$out/run.log"
+  run_args=(+verilator+seed+"$seed" +verilator+rand+reset+2)
+  if [[ ${#coverage_flags[@]} -gt 0 ]]; then
+    run_args+=(+verilator+coverage+file+"$out/coverage.dat")
+  fi
+  timeout "$sim_timeout" "$out/obj/sim" "${run_args[@]}" 2>&1 | tee "$out/run.log"
   status=${PIPESTATUS[0]}
   if [[ $status -eq 0 ]] && grep -q '^PASS' "$out/run.log"; then
     echo "PASS $spec"

@@ -30,8 +30,8 @@ $(addprefix slice-sim-,$(SLICE_BUILDS)): slice-sim-%:
 	@echo "=== slice testbench: build $*"
 	@mkdir -p $(SLICE_OUT)/$*
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  --timescale 1ps/1ps --x-assign unique --x-initial unique -j $(SLICE_JOBS) \
-	  $(call slice_rtl,$*) -f rtl/blh_chk.f -f dv/slice/blh_slice_tb.f \
+	  --timescale 1ps/1ps --x-assign unique --x-initial unique -j $(SLICE_JOBS) $(COVERAGE_FLAGS) \
+	  $(call slice_rtl,$*) -f rtl/blh_chk.f -f dv/slice/blh_slice_tb.f $(COVERAGE_SOURCES) \
 	  --top-module blh_slice_tb --Mdir $(SLICE_OUT)/$*/obj -o sim \
 	  > $(SLICE_OUT)/$*/build.log 2>&1 \
 	  || { tail -n 30 $(SLICE_OUT)/$*/build.log; exit 1; }
@@ -41,10 +41,12 @@ test-slice: $(addprefix slice-sim-,$(SLICE_BUILDS))
 	for build in $(SLICE_BUILDS); do \
 	  for test in $(SLICE_TEST); do \
 	    log=$(SLICE_OUT)/$$build/$$test.log; \
+	    mkdir -p $(SLICE_OUT)/$$build/coverage; rm -f $(SLICE_OUT)/$$build/coverage/$$test.dat; \
 	    echo "=== slice $$test ($$build build, seed $(SLICE_SEED))"; \
 	    timeout $(SLICE_TIMEOUT) $(SLICE_OUT)/$$build/obj/sim +TEST=$$test \
 	      +verilator+seed+$(SLICE_SEED) +verilator+rand+reset+2 \
-	      +verilator+error+limit+1000 > $$log 2>&1; \
+	      +verilator+error+limit+1000 $(call coverage_file,$(SLICE_OUT)/$$build/coverage/$$test.dat) \
+	      > $$log 2>&1; \
 	    status=$$?; \
 	    grep -E 'TIMEOUT|ERROR|%Error' $$log | head -n 8; grep -E '^(PASS|FAIL|OVERHEAD|ABORT)' $$log; \
 	    if [ $$status -eq 0 ] && grep -q '^PASS' $$log && ! grep -q '%Error' $$log; then \

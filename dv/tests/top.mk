@@ -49,10 +49,10 @@ $(addprefix top-sim-,$(TOP_BUILDS)): top-sim-%:
 	@echo "=== top testbench: build $*"
 	@mkdir -p $(TOP_OUT)/$*
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  --timescale 1ps/1ps --x-assign unique --x-initial unique -j $(TOP_JOBS) \
+	  --timescale 1ps/1ps --x-assign unique --x-initial unique -j $(TOP_JOBS) $(COVERAGE_FLAGS) \
 	  -MAKEFLAGS "OPT_FAST=$(TOP_OPT_FAST) OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  $(call top_rtl,$*) -f rtl/blh_chk.f $(call top_sample_pkg,$*) $(call top_sample,$*) \
-	  -f dv/tb/blh_tb_top.f --top-module blh_tb_top --Mdir $(TOP_OUT)/$*/obj -o sim \
+	  -f dv/tb/blh_tb_top.f $(COVERAGE_SOURCES) $(COVERAGE_TOP_SOURCES) --top-module blh_tb_top --Mdir $(TOP_OUT)/$*/obj -o sim \
 	  > $(TOP_OUT)/$*/build.log 2>&1 \
 	  || { tail -n 30 $(TOP_OUT)/$*/build.log; exit 1; }
 
@@ -82,12 +82,14 @@ $(TOP_RUNS): top-%:
 	    $(TOP_OUT)/$(TOP_BUILD)/sample_expected.cap > $$log.expected 2>&1 || status=1; \
 	  cat $$log.expected; \
 	fi; \
+	rm -f $(TOP_OUT)/$(TOP_BUILD)/$(TOP_NAME)/coverage.dat; \
 	if [[ $$status -eq 0 ]]; then \
 	  timeout $(TOP_TIMEOUT) $(TOP_OUT)/$(TOP_BUILD)/obj/sim +TEST=$(TOP_NAME) \
 	    +OUT=$(TOP_OUT)/$(TOP_BUILD)/$(TOP_NAME) \
 	    +SAMPLE_EXPECTED=$(TOP_OUT)/$(TOP_BUILD)/sample_expected.cap \
 	    $(if $(filter random_traffic%,$(TOP_NAME)),+PART0_GENERIC) \
 	    +verilator+seed+$(call top_seed,$(TOP_NAME)) +verilator+rand+reset+2 +verilator+error+limit+1000 \
+	    $(call coverage_file,$(TOP_OUT)/$(TOP_BUILD)/$(TOP_NAME)/coverage.dat) \
 	    > $$log 2>&1 || status=1; \
 	  grep -E '^(PASS|FAIL|OVERHEAD)|ERROR|%Error|openocd:' $$log | head -n 16; \
 	  grep -q '^PASS' $$log || status=1; \

@@ -12,9 +12,12 @@ $(addprefix test-access-,$(ACCESS_BUILDS)): test-access-%:
 	@mkdir -p $(ACCESS_OUT)
 	@echo "[access] building the $* testbench"
 	verilator --binary --timing --assert --no-sched-zero-delay --timescale 1ns/1ps --top-module tb_access \
+	  $(COVERAGE_FLAGS) \
 	  -Mdir $(ACCESS_OUT)/obj_$* --build-jobs 2 -o tb_access \
-	  rtl/build/$*/blh_build_pkg.sv -f dv/unit/access/access.f > $(ACCESS_OUT)/build_$*.log 2>&1 \
+	  rtl/build/$*/blh_build_pkg.sv -f dv/unit/access/access.f $(COVERAGE_SOURCES) > $(ACCESS_OUT)/build_$*.log 2>&1 \
 	  || (tail -40 $(ACCESS_OUT)/build_$*.log; exit 1)
 	@echo "[access] running the $* testbench, seed $(ACCESS_SEED)"
-	$(ACCESS_OUT)/obj_$*/tb_access +seed=$(ACCESS_SEED) | tee $(ACCESS_OUT)/run_$*.log
+	rm -f $(ACCESS_OUT)/coverage_$*.dat
+	$(ACCESS_OUT)/obj_$*/tb_access +seed=$(ACCESS_SEED) $(call coverage_file,$(ACCESS_OUT)/coverage_$*.dat) \
+	  | tee $(ACCESS_OUT)/run_$*.log
 	@grep -q "^PASS" $(ACCESS_OUT)/run_$*.log

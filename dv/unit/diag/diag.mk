@@ -38,23 +38,28 @@ test-diag: $(addprefix test-diag-,$(DIAG_BUILDS)) $(addprefix test-diag-record-,
 $(DIAG_BUILD_DIR)/record-%/Vblh_diag_record_tb: $(DIAG_RECORD_RTL) dv/unit/diag/blh_diag_record_tb.sv rtl/build/%/blh_build_pkg.sv
 	@echo "== build diag record path test ($*)"
 	@mkdir -p $(DIAG_BUILD_DIR)/record-$*
-	$(DIAG_VERILATOR) $(DIAG_RECORD_FLAGS) --Mdir $(DIAG_BUILD_DIR)/record-$* \
-		rtl/build/$*/blh_build_pkg.sv $(DIAG_RECORD_RTL) dv/unit/diag/blh_diag_record_tb.sv
+	$(DIAG_VERILATOR) $(DIAG_RECORD_FLAGS) $(COVERAGE_FLAGS) --Mdir $(DIAG_BUILD_DIR)/record-$* \
+		rtl/build/$*/blh_build_pkg.sv $(DIAG_RECORD_RTL) dv/unit/diag/blh_diag_record_tb.sv \
+		$(COVERAGE_SOURCES)
 
 test-diag-record-%: $(DIAG_BUILD_DIR)/record-%/Vblh_diag_record_tb
 	@echo "== run diag record path test ($*)"
-	@$< +seed=$(DIAG_SEED) > $(DIAG_BUILD_DIR)/record-$*/run.log 2>&1; \
+	@rm -f $(DIAG_BUILD_DIR)/record-$*/coverage.dat; \
+		$< +seed=$(DIAG_SEED) $(call coverage_file,$(DIAG_BUILD_DIR)/record-$*/coverage.dat) \
+		> $(DIAG_BUILD_DIR)/record-$*/run.log 2>&1; \
 		status=$$?; cat $(DIAG_BUILD_DIR)/record-$*/run.log; \
 		test $$status -eq 0 && grep -q '^PASS: diag record path test' $(DIAG_BUILD_DIR)/record-$*/run.log
 
 $(DIAG_BUILD_DIR)/%/Vblh_diag_tb: $(DIAG_RTL) $(DIAG_TB) dv/unit/diag/blh_diag_env.svh rtl/build/%/blh_build_pkg.sv
 	@echo "== build diag unit test ($*)"
 	@mkdir -p $(DIAG_BUILD_DIR)/$*
-	$(DIAG_VERILATOR) $(DIAG_FLAGS) --Mdir $(DIAG_BUILD_DIR)/$* \
-		rtl/build/$*/blh_build_pkg.sv $(DIAG_RTL) $(DIAG_TB)
+	$(DIAG_VERILATOR) $(DIAG_FLAGS) $(COVERAGE_FLAGS) --Mdir $(DIAG_BUILD_DIR)/$* \
+		rtl/build/$*/blh_build_pkg.sv $(DIAG_RTL) $(DIAG_TB) $(COVERAGE_SOURCES)
 
 test-diag-%: $(DIAG_BUILD_DIR)/%/Vblh_diag_tb
 	@echo "== run diag unit test ($*)"
-	@$< +seed=$(DIAG_SEED) > $(DIAG_BUILD_DIR)/$*/run.log 2>&1; \
+	@rm -f $(DIAG_BUILD_DIR)/$*/coverage.dat; \
+		$< +seed=$(DIAG_SEED) $(call coverage_file,$(DIAG_BUILD_DIR)/$*/coverage.dat) \
+		> $(DIAG_BUILD_DIR)/$*/run.log 2>&1; \
 		status=$$?; cat $(DIAG_BUILD_DIR)/$*/run.log; \
 		test $$status -eq 0 && grep -q '^PASS: diag unit test' $(DIAG_BUILD_DIR)/$*/run.log

@@ -26,11 +26,13 @@ $(addprefix test-fabric-,$(FABRIC_BUILDS)): test-fabric-%:
 	@echo "[fabric] building the $* testbench"
 	@mkdir -p $(FABRIC_OUT)/$*
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique --build-jobs 2 -j 2 \
+	  --x-assign unique --x-initial unique --build-jobs 2 -j 2 $(COVERAGE_FLAGS) \
 	  --top-module blh_fabric_tb --Mdir $(FABRIC_OUT)/$*/obj -o sim \
-	  rtl/build/$*/blh_build_pkg.sv $(FABRIC_SRC) > $(FABRIC_OUT)/$*/build.log 2>&1 \
+	  rtl/build/$*/blh_build_pkg.sv $(FABRIC_SRC) $(COVERAGE_SOURCES) > $(FABRIC_OUT)/$*/build.log 2>&1 \
 	  || { tail -n 30 $(FABRIC_OUT)/$*/build.log; exit 1; }
 	@echo "[fabric] running the $* testbench, seed $(FABRIC_SEED)"
+	rm -f $(FABRIC_OUT)/$*/coverage.dat
 	$(FABRIC_OUT)/$*/obj/sim +verilator+seed+$(FABRIC_SEED) +verilator+rand+reset+2 \
+	  $(call coverage_file,$(FABRIC_OUT)/$*/coverage.dat) \
 	  | tee $(FABRIC_OUT)/$*/run.log
 	@grep -q '^PASS' $(FABRIC_OUT)/$*/run.log

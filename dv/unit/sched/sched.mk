@@ -36,11 +36,13 @@ test-sched: $(addprefix test-sched-,$(SCHED_BUILDS))
 $(SCHED_BUILD_DIR)/%/Vblh_sched_tb: $(SCHED_RTL) $(SCHED_TB_DEPS) rtl/build/%/blh_build_pkg.sv
 	@echo "== build scheduler unit test ($*)"
 	@mkdir -p $(SCHED_BUILD_DIR)/$*
-	$(SCHED_VERILATOR) $(SCHED_FLAGS) --Mdir $(SCHED_BUILD_DIR)/$* \
-		rtl/build/$*/blh_build_pkg.sv $(SCHED_RTL) $(SCHED_TB)
+	$(SCHED_VERILATOR) $(SCHED_FLAGS) $(COVERAGE_FLAGS) --Mdir $(SCHED_BUILD_DIR)/$* \
+		rtl/build/$*/blh_build_pkg.sv $(SCHED_RTL) $(SCHED_TB) $(COVERAGE_SOURCES)
 
 test-sched-%: $(SCHED_BUILD_DIR)/%/Vblh_sched_tb
 	@echo "== run scheduler unit test ($*)"
-	@$< +seed=$(SCHED_SEED) > $(SCHED_BUILD_DIR)/$*/run.log 2>&1; \
+	@rm -f $(SCHED_BUILD_DIR)/$*/coverage.dat; \
+		$< +seed=$(SCHED_SEED) $(call coverage_file,$(SCHED_BUILD_DIR)/$*/coverage.dat) \
+		> $(SCHED_BUILD_DIR)/$*/run.log 2>&1; \
 		status=$$?; cat $(SCHED_BUILD_DIR)/$*/run.log; \
 		test $$status -eq 0 && grep -q '^PASS: scheduler unit test' $(SCHED_BUILD_DIR)/$*/run.log

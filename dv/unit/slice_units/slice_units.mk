@@ -44,13 +44,15 @@ $(SLICE_UNITS_TARGETS): test-slice-units-%:
 	  out=$(SLICE_UNITS_OUT)/$$build/$$test; mkdir -p $$out; \
 	  echo "[slice_units] building $$test ($$build build)"; \
 	  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	    --x-assign unique --x-initial unique --build-jobs 2 -j 2 \
+	    --x-assign unique --x-initial unique --build-jobs 2 -j 2 $(COVERAGE_FLAGS) \
 	    --top-module $$test --Mdir $$out/obj -o sim \
 	    rtl/build/$$build/blh_build_pkg.sv $(SLICE_UNITS_SRC) $(SLICE_UNITS_TB_SRC) \
-	    dv/unit/slice_units/$$test.sv \
+	    dv/unit/slice_units/$$test.sv $(COVERAGE_SOURCES) \
 	    > $$out/build.log 2>&1 || { tail -n 30 $$out/build.log; exit 1; }; \
 	  echo "[slice_units] running $$test ($$build build), seed $(SLICE_UNITS_SEED)"; \
-	  $$out/obj/sim +verilator+seed+$(SLICE_UNITS_SEED) +verilator+rand+reset+2 > $$out/run.log 2>&1; \
+	  rm -f $$out/coverage.dat; \
+	  $$out/obj/sim +verilator+seed+$(SLICE_UNITS_SEED) +verilator+rand+reset+2 \
+	    $(call coverage_file,$$out/coverage.dat) > $$out/run.log 2>&1; \
 	  status=$$?; grep -v '^- ' $$out/run.log; \
 	  if [ $$status -ne 0 ] || ! grep -q '^PASS' $$out/run.log; then \
 	    echo "[slice_units] FAIL $$test ($$build build)"; exit 1; fi

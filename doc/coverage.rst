@@ -1,0 +1,166 @@
+Code and functional coverage
+============================
+
+Every simulation that ``make test`` runs is built with Verilator coverage:
+line (each branch arm is its own bucket), toggle, expression and user cover
+points. Each run writes its ``coverage.dat`` into its own build folder, so
+coverage needs no second regression. ``make coverage`` then merges the data
+with ``verilator_coverage`` and checks it per RTL unit.
+
+Running it
+----------
+
+Run the tests first, then merge and check::
+
+    make test
+    make coverage
+
+To check one build only, for example after running only the small-build
+tests, set ``COVERAGE_BUILDS=small``. The merged data, the annotated sources
+(``annotated/``) and the list of every uncovered point (``uncovered.txt``)
+are written to ``build/coverage/``. Like every other target, ``make
+coverage`` ends with a line ``N passed, N failed``.
+
+``COVERAGE=0`` builds every testbench without coverage. The mutant runs use
+it, because they need only the verdict of each test.
+
+=========================== ==================================================
+Variable                    Meaning
+=========================== ==================================================
+``COVERAGE``                1 (default) builds with coverage, 0 without
+``COVERAGE_BUILDS``         Builds whose data is merged, ``large small``
+``COVERAGE_KNOWN_MISSES``   Units and cover points that are under target
+                            today, each listed in the README's known issues
+``COVERAGE_EXCLUSIONS``     Exclusion file, ``dv/coverage/exclusions.txt``
+=========================== ==================================================
+
+What is checked
+---------------
+
+A unit is one module file under ``rtl/`` outside ``rtl/chk``. Line and
+branch points of all instances, tests and builds are merged per source line,
+so a line counts as covered when any run reached it in any instance. The
+report prints line, FSM state, FSM arc and expression figures per unit and
+fails on the following.
+
+* A unit below 95% line coverage or below 100% FSM state coverage.
+* A test of ``make test`` whose ``coverage.dat`` is missing. A test that
+  stops with ``$fatal`` writes no data, so a failing test also fails here.
+* A bit of a top-level port of ``blh_lbist`` that does not toggle both ways
+  in the top-level runs of a build, including every scan chain, ATE channel,
+  test-point and clock-gate enable.
+* A functional cover point that the top-level runs never hit.
+* An exclusion line without a reason.
+
+FSM arcs and expressions are printed with every unhit arc listed, but they
+have no target. Cover points of the bound checkers in ``rtl/chk`` are counted
+and listed when unhit, without failing the target.
+
+A unit or cover point named in ``COVERAGE_KNOWN_MISSES`` is reported as
+``MISS`` and does not fail the target. Name a unit by its file stem (for
+example ``blh_diag``) and a cover point as the report prints it.
+
+FSM coverage
+------------
+
+Verilator 5.052 accepts ``--coverage-fsm`` but instruments none of the state
+machines of this design, so FSM coverage comes from covergroups instead.
+``dv/coverage/blh_cov_binds.sv`` binds ``blh_fsm_cov`` to the state
+register of every FSM, with a number per FSM. The module samples each state
+it enters and each change from one state to another, coded as the FSM
+number followed by the state encodings. ``scripts/coverage_report.py`` reads
+the state names and encodings from the enum in the RTL and the arcs from the
+``case`` on the state register in the next-state logic. An assignment ahead
+of that ``case`` counts as an arc from every state. An arc that was taken but
+is not found in the ``case`` is added and printed, so you can see where the
+parse falls short.
+
+=================== ============================== ==========================
+FSM number          Unit                           State register
+=================== ============================== ==========================
+0                   ``blh_part_seq``               ``state_q``
+1                   ``blh_pat_seq``                ``state_q``
+2                   ``blh_clk_ctrl``               ``state_q``
+3                   ``blh_decomp``                 ``phase_q``
+4                   ``blh_snapshot``               ``state_q``
+5                   ``blh_scheduler``              ``snap_state_q``
+6                   ``blh_diag``                   ``rerun_state_q``
+7                   ``blh_tap_bridge``             ``core_state_q``
+8                   ``blh_tap_ctrl``               ``state_q``
+9                   ``blh_reset_ctrl``             ``state_q``
+=================== ============================== ==========================
+
+Functional cover points
+-----------------------
+
+The functional cover points sit in two bind modules and are counted from
+the top-level runs only. ``blh_slice_cov`` is bound into every slice and
+``blh_top_cov`` into the top-level testbench. Covergroup bins and cover
+properties merge over all instances, so a slice point is hit when any slice
+hits it.
+
+======================================= ======================================
+Point                                   Hit when
+======================================= ======================================
+``abort_seq.state[s]``                  A new abort reaches a slice whose
+                                        partition sequencer is in state ``s``
+``abort_clk.state[s]``                  The same for clock-controller state
+                                        ``s``
+``abort_launch_capture``                An abort arrives inside a capture
+                                        window after its first pulse
+``abort_rerun``                         An abort arrives during a diagnosis
+                                        rerun
+``pulses_ratio.pN_rM``                  A run starts with a domain of ``N``
+                                        capture pulses at ratio 1:``M``
+``divider.divider_m1[d]``               A run starts at shift divider ``d+1``
+``dead_pre``, ``dead_post``             A run starts with dead time 0 or 15
+``se_depth.depth[d]``                   A run starts at scan-enable depth ``d``
+``weight_on``, ``weight_off``           A BIST shift with weighting on or off
+``hold_fill_on``, ``hold_fill_off``     A BIST shift with a hold threshold
+                                        other than 0, or 0
+``hold_reseed``                         A budget hold is set while the PRPG
+                                        reseeds at an interval boundary
+``ate_one_group`` (two, four: large)    An ATE run starts owning 1, 2 or 4
+                                        groups
+``ate_fifo_full``, ``ate_fifo_empty``   The decompressor input FIFO of an ATE
+                                        run is full or empty
+``rerun_limit``                         A run ends with the rerun overflow
+``done_result.result[c]``               ``sm_done`` with result code ``c``
+``fault_code.code[c]``                  A fault report with code ``c`` is taken
+``fault_ready_wait``                    A report is taken after
+                                        ``sm_fault_ready`` was low at least 8
+                                        cycles
+``table_write_mid_run``                 An APB table write to a running
+                                        partition
+``unmasked_x``                          A partition with an X source on an
+                                        unmasked chain shifts
+``apb_tap_same_write``                  APB and TAP write one register in one
+                                        cycle
+``two_ate_runs``                        Two slices run in ATE mode at once
+``log_full_drop``                       A fail record is dropped
+``source_priority.class_priority[k]``   A partition is admitted with request
+                                        class ``k / 4`` and priority ``k % 4``
+``all_busy``                            Every partition is running at once
+``budget_raised_held``,                 ``BUDGET`` rises or falls while a run
+``budget_lowered_held``                 is held
+======================================= ======================================
+
+The APB and TAP write in one cycle is also checked from the ports by the
+top-level test ``apb_tap_same_cycle``. It measures the latency from an APB
+write of ``IRQ_ENABLE`` to ``irq``, then the cycle in which a TAP write of
+``IRQ_ENABLE`` reaches ``irq``, which places the TAP write in ``clk`` cycles
+against the APB write without an internal probe. It then writes
+``HOLD_LIMIT`` from both ports with the APB write one cycle before, in and
+one cycle after the TAP write, and sets the lock from APB against a TAP
+write in the same three positions.
+
+Exclusions
+----------
+
+``dv/coverage/exclusions.txt`` holds one exclusion per line: the kind, the
+point and the reason. Kinds are ``line`` and ``expr`` (``file:line``),
+``toggle`` (``build:port[bit]:direction``, with wildcards), ``fsm_state``
+(``file:STATE``) and ``fsm_arc`` (``file:FROM->TO``). The report prints the
+number of exclusions and any that matched nothing. Only logic that cannot be
+reached, such as a default arm of a full ``case`` or a tie-off of the small
+build, is excluded. Reachable logic gets a test instead.

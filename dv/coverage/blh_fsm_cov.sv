@@ -1,0 +1,48 @@
+// FSM state and arc cover points
+
+module blh_fsm_cov #(
+    parameter int unsigned WIDTH = 4,
+    parameter int unsigned ID    = 0
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic [WIDTH-1:0] state
+);
+
+  logic [WIDTH-1:0] previous_q;
+  logic previous_valid_q;
+  logic changed;
+  logic [7:0] state_code;
+  logic [11:0] arc_code;
+
+  // Track the state of the last cycle out of reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_q <= '0;
+      previous_valid_q <= 1'b0;
+    end else begin
+      previous_q <= state;
+      previous_valid_q <= 1'b1;
+    end
+  end
+
+  // Code every state and arc with the FSM's own number in the top bits, so
+  // every FSM shares one covergroup and every instance of one FSM merges
+  assign changed = previous_valid_q && previous_q != state;
+  assign state_code = {4'(ID), 4'(state)};
+  assign arc_code = {4'(ID), 4'(previous_q), 4'(state)};
+
+  covergroup fsm_cg @(posedge clk);
+    state_cp: coverpoint state_code iff (rst_n && (changed || !previous_valid_q)) {
+      bins state[] = {[0 : 255]};
+    }
+    // Split the arcs, because a coverpoint takes at most 1,000 bins
+    arc0_cp: coverpoint arc_code iff (rst_n && changed) {bins arc[] = {[0 : 767]};}
+    arc1_cp: coverpoint arc_code iff (rst_n && changed) {bins arc[] = {[768 : 1535]};}
+    arc2_cp: coverpoint arc_code iff (rst_n && changed) {bins arc[] = {[1536 : 2303]};}
+    arc3_cp: coverpoint arc_code iff (rst_n && changed) {bins arc[] = {[2304 : 3071]};}
+  endgroup
+
+  fsm_cg fsm_cov = new();
+
+endmodule

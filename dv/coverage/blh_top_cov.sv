@@ -1,0 +1,192 @@
+// Top-level functional cover points
+
+module blh_top_cov
+  import blh_build_pkg::*;
+  import blh_pkg::*;
+  import blh_access_pkg::*;
+(
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic              [    NUM_PARTITIONS-1:0]   sm_test_req,
+    input logic              [    NUM_PARTITIONS-1:0]   sm_done,
+    input logic              [    NUM_PARTITIONS-1:0][3:0] sm_result,
+    input logic                                         sm_fault_valid,
+    input logic                                         sm_fault_ready,
+    input logic              [                   3:0]   sm_fault_code,
+    input logic                                         psel,
+    input logic                                         penable,
+    input logic                                         pwrite,
+    input logic                                         pready,
+    input logic              [                  15:0]   paddr,
+    input blh_reg_req_t                                 apb_req,
+    input logic                                         apb_grant,
+    input blh_reg_req_t                                 tap_req,
+    input logic                                         tap_grant,
+    input blh_sched_cfg_t                               sched_cfg,
+    input blh_sw_cmd_t                                  sw_cmd,
+    input blh_sched_status_t                            sched_status,
+    input blh_log_status_t                              log_status,
+    input blh_slice_status_t [    NUM_PARTITIONS-1:0]   slice_status,
+    input blh_tb_part_pkg::blh_tb_part_knobs_t [NUM_PARTITIONS-1:0] knobs,
+    input blh_run_cfg_t                                 cfg_run         [NUM_PARTITIONS],
+    input logic              [    NUM_PARTITIONS-1:0]   scan_en
+);
+
+  localparam int unsigned READY_WAIT = 8;
+
+  logic [NUM_PARTITIONS-1:0] running_q;
+  logic [NUM_PARTITIONS-1:0] admitted;
+  logic [NUM_PARTITIONS-1:0] class_safety_q;
+  logic [NUM_PARTITIONS-1:0] class_software_q;
+  logic [NUM_PARTITIONS-1:0][1:0] admit_class;
+  logic [BUDGET_W-1:0] budget_q;
+  logic [15:0] dropped_q;
+  logic [7:0] ready_wait_q;
+  logic table_write;
+  logic [PART_W-1:0] table_partition;
+  logic x_unmasked;
+  int unsigned ate_runs;
+
+  // Follow admissions and the best request class behind each
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= '0;
+      class_safety_q <= '0;
+      class_software_q <= '0;
+      budget_q <= '0;
+      dropped_q <= '0;
+    end else begin
+      running_q <= sched_status.running;
+      class_safety_q <= (class_safety_q | sm_test_req) & ~admitted;
+      class_software_q <= (class_software_q | sw_cmd.start |
+                           (sw_cmd.keyon ? sched_cfg.keyon_mask : '0)) & ~admitted;
+      budget_q <= sched_cfg.budget;
+      dropped_q <= log_status.dropped;
+    end
+  end
+
+  assign admitted = sched_status.running & ~running_q;
+
+  always_comb begin
+    for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
+      admit_class[partition] = class_safety_q[partition] ? 2'd0 :
+          class_software_q[partition] ? 2'd1 : 2'd2;
+    end
+  end
+
+  // Count the cycles a fault report waits for ready
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_wait_q <= '0;
+    end else if (sm_fault_valid && !sm_fault_ready) begin
+      ready_wait_q <= (ready_wait_q == 8'hFF) ? ready_wait_q : ready_wait_q + 1'b1;
+    end else begin
+      ready_wait_q <= '0;
+    end
+  end
+
+  // Reduce the per-partition ports
+  always_comb begin
+    x_unmasked = 1'b0;
+    ate_runs = 0;
+    for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
+      x_unmasked |= scan_en[partition] && (knobs[partition].x_chains & ~cfg_run[partition].chain_mask) != '0;
+      ate_runs += int'(slice_status[partition].ate_active);
+    end
+  end
+
+  assign table_write = psel && penable && pwrite && pready && paddr[15];
+  assign table_partition = PART_W'(paddr[14:9]);
+
+  // Result codes and fault codes at the safety-manager port
+  for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_partition
+    logic [3:0] admit_key;
+
+    assign admit_key = {admit_class[partition], sched_cfg.prio[partition]};
+
+    covergroup partition_cg @(posedge clk);
+      done_result_cp: coverpoint sm_result[partition] iff (rst_n && sm_done[partition]) {
+        bins result[] = {[0 : 9]};
+      }
+      source_priority_cp: coverpoint admit_key iff (rst_n && admitted[partition]) {
+        bins class_priority[] = {[0 : 11]};
+      }
+    endgroup
+
+    partition_cg partition_cov = new();
+  end
+
+  covergroup fault_cg @(posedge clk);
+    fault_code_cp: coverpoint sm_fault_code iff (rst_n && sm_fault_valid && sm_fault_ready) {
+      bins code[] = {[1 : 9]};
+    }
+  endgroup
+
+  fault_cg fault_cov = new();
+
+  cover_fault_ready_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sm_fault_valid && sm_fault_ready && ready_wait_q >= READY_WAIT);
+
+  // Corner cases of the requirements
+  cover_table_write_mid_run :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      table_write && sched_status.running[table_partition]);
+
+  cover_unmasked_x :
+  cover property (@(posedge clk) disable iff (!rst_n) x_unmasked);
+
+  cover_apb_tap_same_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      apb_grant && tap_grant && apb_req.write && tap_req.write && apb_req.addr == tap_req.addr);
+
+  // ATE runs side by side
+  cover_two_ate_runs :
+  cover property (@(posedge clk) disable iff (!rst_n) ate_runs >= 2);
+
+  // Fail log full with a record dropped
+  cover_log_full_drop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      log_status.dropped != dropped_q && log_status.entries != '0);
+
+  // Every partition busy at once
+  cover_all_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) &sched_status.running);
+
+  // Budget changes while runs are held
+  cover_budget_raised_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sched_status.held != '0 && sched_cfg.budget > budget_q);
+  cover_budget_lowered_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sched_status.held != '0 && sched_cfg.budget < budget_q);
+
+endmodule
+
+bind blh_tb_top blh_top_cov u_top_cov (
+    .clk           (clk),
+    .rst_n         (part_if.por_n && part_if.rst_n),
+    .sm_test_req   (sm_if.test_req),
+    .sm_done       (sm_if.done),
+    .sm_result     (sm_if.result),
+    .sm_fault_valid(sm_if.fault_valid),
+    .sm_fault_ready(sm_if.fault_ready),
+    .sm_fault_code (sm_if.fault_code),
+    .psel          (apb_if.PSEL),
+    .penable       (apb_if.PENABLE),
+    .pwrite        (apb_if.PWRITE),
+    .pready        (apb_if.PREADY),
+    .paddr         (apb_if.PADDR),
+    .apb_req       (dut.u_access.apb_req),
+    .apb_grant     (dut.u_access.u_regfile.apb_grant),
+    .tap_req       (dut.u_access.tap_req),
+    .tap_grant     (dut.u_access.u_regfile.tap_grant),
+    .sched_cfg     (dut.access_sched_cfg),
+    .sw_cmd        (dut.access_sched_cmd),
+    .sched_status  (dut.sched_access_status),
+    .log_status    (dut.diag_access_log),
+    .slice_status  (dut.fabric_central_status),
+    .knobs         (part_if.knobs),
+    .cfg_run       (dut.u_access.cfg_run),
+    .scan_en       (part_if.scan_en)
+);
