@@ -73,6 +73,7 @@ class blh_top_tests;
         if (!handled) dispatch_random(handled);
         if (!handled) dispatch_reset(handled);
         if (!handled) dispatch_tap(handled);
+        if (!handled) dispatch_cov(handled);
         if (!handled) blh_top_log::error($sformatf("no test named %s", name));
       end
     endcase
@@ -301,4 +302,5 @@ class blh_top_tests;
   `include "blh_top_tests_random.svh"
   `include "blh_top_tests_reset.svh"
   `include "blh_top_tests_tap.svh"
+  `include "blh_top_tests_cov.svh"
 endclass
