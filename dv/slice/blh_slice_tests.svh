@@ -77,6 +77,7 @@ class blh_slice_tests;
       "ate_run": ate_run();
       "x_source": x_source();
       "hold_boundary": hold_boundary();
+      "hold_at_start": hold_at_start();
       "depth_bist": depth_bist();
       "depth_overhead": depth_overhead();
       "depth_abort": depth_abort();
@@ -1193,6 +1194,61 @@ class blh_slice_tests;
     run.compute();
     return run;
   endfunction
+
+  // A run started with its hold already set, as the scheduler starts a run
+  // held during its snapshot. It must report stopped before its first shift,
+  // stay still while held, and finish as the model says once released.
+  task hold_at_start();
+    blh_slice_run run;
+    longint stopped_at;
+    int unsigned shifts_at_stop;
+    bit seen;
+
+    // Start with the hold set
+    run = make_hold_run("hold_at_start");
+    env.fabric.hold = 1;
+    env.start_run(run, 0, 0);
+    stopped_at = -1;
+    for (int unsigned cycle = 0; cycle < 4000 && stopped_at < 0; cycle++) begin
+      env.wait_cycles(1);
+      if (vif.up.status.stopped) stopped_at = env.now;
+    end
+    shifts_at_stop = env.monitor.shifts;
+    if (stopped_at < 0) begin
+      blh_slice_log::error("a run started held never reported stopped");
+    end else begin
+      blh_slice_log::info($sformatf("held run reported stopped %0d cycles after the start",
+                                    stopped_at - env.fabric.start_cycle));
+    end
+    if (shifts_at_stop != 0) begin
+      blh_slice_log::error($sformatf("%0d shifts before the held run reported stopped",
+                                     shifts_at_stop));
+    end
+
+    // Check that nothing moves while held
+    repeat (300) begin
+      env.wait_cycles(1);
+      if (!vif.up.status.stopped) blh_slice_log::error("held run left stopped");
+      if (vif.edge_strobe != '0) blh_slice_log::error("pulse at the partition while held");
+    end
+    if (env.monitor.shifts != shifts_at_stop) blh_slice_log::error("held run shifted");
+    if (env.fabric.dones.size() != 0) blh_slice_log::error("held run ended while held");
+
+    // Release and compare the whole run with the model
+    env.fabric.hold = 0;
+    env.wait_done(20000, seen);
+    vif.cfg_active = 1'b0;
+    env.monitor.stop();
+    if (!seen) begin
+      blh_slice_log::error("released run did not finish");
+    end else begin
+      env.check_single_done();
+      env.monitor.check_complete(env.fabric.dones[0], env.fabric.records,
+                                 env.fabric.ate_out_words);
+    end
+    env.wait_released(5000);
+    env.check_counters();
+  endtask
   // ---------------------------------------------------------------------------
   // Scan-enable pipeline in the partition
   // ---------------------------------------------------------------------------
