@@ -50,8 +50,8 @@ KNOWN_SURVIVORS ?= M27
 COVERAGE ?= 1
 COVERAGE_FLAGS = $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-toggle --coverage-expr \
 	--coverage-user --coverage-max-width 4096 dv/coverage/blh_coverage.vlt)
-COVERAGE_SOURCES = $(if $(filter 1,$(COVERAGE)),dv/coverage/blh_fsm_cov.sv dv/coverage/blh_slice_cov.sv \
-	dv/coverage/blh_cov_binds.sv)
+COVERAGE_SOURCES = $(if $(filter 1,$(COVERAGE)),dv/coverage/blh_cov_pkg.sv dv/coverage/blh_fsm_cov.sv \
+	dv/coverage/blh_slice_cov.sv dv/coverage/blh_cov_binds.sv)
 COVERAGE_TOP_SOURCES = $(if $(filter 1,$(COVERAGE)),dv/coverage/blh_top_cov.sv)
 coverage_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(1))
 

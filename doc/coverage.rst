@@ -68,7 +68,10 @@ machines of this design, so FSM coverage comes from covergroups instead.
 ``dv/coverage/blh_cov_binds.sv`` binds ``blh_fsm_cov`` to the state
 register of every FSM, with a number per FSM. The module samples each state
 it enters and each change from one state to another, coded as the FSM
-number followed by the state encodings. ``scripts/coverage_report.py`` reads
+number followed by the state encodings, into one covergroup in
+``blh_cov_pkg``. Every covergroup of the testbench has exactly one instance
+in that package, because Verilator writes the bins of only the first
+instance of a covergroup to the coverage file. ``scripts/coverage_report.py`` reads
 the state names and encodings from the enum in the RTL and the arcs from the
 ``case`` on the state register in the next-state logic. An assignment ahead
 of that ``case`` counts as an arc from every state. An arc that was taken but
@@ -95,17 +98,17 @@ Functional cover points
 
 The functional cover points sit in two bind modules and are counted from
 the top-level runs only. ``blh_slice_cov`` is bound into every slice and
-``blh_top_cov`` into the top-level testbench. Covergroup bins and cover
-properties merge over all instances, so a slice point is hit when any slice
-hits it.
+``blh_top_cov`` into the top-level testbench. Their cover properties merge
+over all instances, and they sample the covergroups of ``blh_cov_pkg``, so a
+slice point is hit when any slice hits it.
 
 ======================================= ======================================
 Point                                   Hit when
 ======================================= ======================================
-``abort_seq.state[s]``                  A new abort reaches a slice whose
-                                        partition sequencer is in state ``s``
-``abort_clk.state[s]``                  The same for clock-controller state
-                                        ``s``
+``abort_seq.<state>``                   A new abort reaches a slice whose
+                                        partition sequencer is in that state
+``abort_clk.<state>``                   The same for the clock-controller
+                                        state
 ``abort_launch_capture``                An abort arrives inside a capture
                                         window after its first pulse
 ``abort_rerun``                         An abort arrives during a diagnosis
@@ -125,8 +128,8 @@ Point                                   Hit when
 ``ate_fifo_full``, ``ate_fifo_empty``   The decompressor input FIFO of an ATE
                                         run is full or empty
 ``rerun_limit``                         A run ends with the rerun overflow
-``done_result.result[c]``               ``sm_done`` with result code ``c``
-``fault_code.code[c]``                  A fault report with code ``c`` is taken
+``done_result.<code>``                  ``sm_done`` with that result code
+``fault_code.<code>``                   A fault report with that code is taken
 ``fault_ready_wait``                    A report is taken after
                                         ``sm_fault_ready`` was low at least 8
                                         cycles
@@ -138,8 +141,9 @@ Point                                   Hit when
                                         cycle
 ``two_ate_runs``                        Two slices run in ATE mode at once
 ``log_full_drop``                       A fail record is dropped
-``source_priority.class_priority[k]``   A partition is admitted with request
-                                        class ``k / 4`` and priority ``k % 4``
+``source_priority.<class>_p<n>``        A partition is admitted for a safety,
+                                        software or timer request at
+                                        priority ``n``
 ``all_busy``                            Every partition is running at once
 ``budget_raised_held``,                 ``BUDGET`` rises or falls while a run
 ``budget_lowered_held``                 is held

@@ -27,8 +27,9 @@ FSMS = [
     ("rtl/common/blh_reset_ctrl.sv", "reset_state_e", "state_q", "state_d"),
 ]
 
-FUNCTIONAL_FILES = ("dv/coverage/blh_top_cov.sv", "dv/coverage/blh_slice_cov.sv")
-FSM_FILE = "dv/coverage/blh_fsm_cov.sv"
+FUNCTIONAL_FILES = ("dv/coverage/blh_top_cov.sv", "dv/coverage/blh_slice_cov.sv",
+                    "dv/coverage/blh_cov_pkg.sv")
+FSM_FILE = "dv/coverage/blh_cov_pkg.sv"
 ARC_SPLIT = 768
 TOP_FILE = "rtl/top/blh_lbist.sv"
 TOP_INSTANCE = "blh_tb_top.dut"
@@ -165,7 +166,7 @@ def parse_fsm(source, enum_name, state_var, next_var):
 def cover_name(hier):
     """Short name of a cover property or covergroup bin."""
     if "_cp." in hier:
-        group, point, bin_name = hier.split(".", 2)
+        _, point, bin_name = hier.split(".", 2)
         return f"{point[:-3]}.{bin_name}"
     return re.sub(r"^cover_", "", hier.split(".")[-1])
 
@@ -227,7 +228,8 @@ def main():
         print(f"coverage: {build} build, {len(points_by_build[build])} points from {merged}")
         top = out / f"{build}_top.dat"
         for point in read_points(top) if top.is_file() else []:
-            if point.get("t") in ("user", "covergroup") and point["f"].startswith(FUNCTIONAL_FILES):
+            if point.get("t") in ("user", "covergroup") and point["f"].startswith(FUNCTIONAL_FILES) \
+                    and "fsm_cg." not in point.get("h", ""):
                 functional[(point["f"], point.get("h", ""))] += point["count"]
 
     # Merge the builds per source point, ignoring the instance
@@ -263,7 +265,8 @@ def main():
     fsm_results = {}
     fsm_hits = defaultdict(int)
     for (point_file, hier), count in user.items():
-        found = re.fullmatch(r"fsm_cg\.(state|arc)(\d?)_cp\.(state|arc)\[(\d+)\]", hier)
+        found = re.fullmatch(r"(?:__vlAnonCG_)?fsm_cg\.(state|arc)(\d?)_cp\.(state|arc)\[(\d+)\]",
+                             hier)
         if point_file == FSM_FILE and found:
             base = ARC_SPLIT * int(found.group(2) or 0)
             fsm_hits[(found.group(1), base + int(found.group(4)))] += count

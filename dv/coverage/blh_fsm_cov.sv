@@ -26,23 +26,17 @@ module blh_fsm_cov #(
     end
   end
 
-  // Code every state and arc with the FSM's own number in the top bits, so
-  // every FSM shares one covergroup and every instance of one FSM merges
+  // Code every state and arc with the FSM's own number in the top bits
   assign changed = previous_valid_q && previous_q != state;
   assign state_code = {4'(ID), 4'(state)};
   assign arc_code = {4'(ID), 4'(previous_q), 4'(state)};
 
-  covergroup fsm_cg @(posedge clk);
-    state_cp: coverpoint state_code iff (rst_n && (changed || !previous_valid_q)) {
-      bins state[] = {[0 : 255]};
-    }
-    // Split the arcs, because a coverpoint takes at most 1,000 bins
-    arc0_cp: coverpoint arc_code iff (rst_n && changed) {bins arc[] = {[0 : 767]};}
-    arc1_cp: coverpoint arc_code iff (rst_n && changed) {bins arc[] = {[768 : 1535]};}
-    arc2_cp: coverpoint arc_code iff (rst_n && changed) {bins arc[] = {[1536 : 2303]};}
-    arc3_cp: coverpoint arc_code iff (rst_n && changed) {bins arc[] = {[2304 : 3071]};}
-  endgroup
-
-  fsm_cg fsm_cov = new();
+  // Sample each state entered and each change of state
+  always @(posedge clk) begin
+    if (rst_n && (changed || !previous_valid_q)) begin
+      blh_cov_pkg::collector.fsm_cg.sample(state_code, '0, 1'b0);
+    end
+    if (rst_n && changed) blh_cov_pkg::collector.fsm_cg.sample('0, arc_code, 1'b1);
+  end
 
 endmodule

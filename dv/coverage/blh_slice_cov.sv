@@ -62,23 +62,18 @@ module blh_slice_cov
     end
   end
 
-  // Abort against every sequencer and clock-controller state, and run settings
-  covergroup slice_cg @(posedge clk);
-    abort_seq_cp: coverpoint seq_state iff (rst_n && abort_new) {bins state[] = {[0 : 15]};}
-    abort_clk_cp: coverpoint clk_state iff (rst_n && abort_new) {bins state[] = {[0 : 4]};}
-    divider_cp: coverpoint run_cfg.divider_m1 iff (rst_n && run_start) {
-      bins divider_m1[] = {[0 : 7]};
-    }
-    dead_pre_cp: coverpoint run_cfg.dead_pre iff (rst_n && run_start) {
-      bins zero = {0}; bins fifteen = {15};
-    }
-    dead_post_cp: coverpoint run_cfg.dead_post iff (rst_n && run_start) {
-      bins zero = {0}; bins fifteen = {15};
-    }
-    se_depth_cp: coverpoint run_cfg.se_depth iff (rst_n && run_start) {bins depth[] = {[0 : 3]};}
-  endgroup
-
-  slice_cg slice_cov = new();
+  // Sample each abort against the sequencer and clock-controller states, and
+  // the settings of each run that starts
+  always @(posedge clk) begin
+    if (rst_n && abort_new) blh_cov_pkg::collector.abort_cg.sample(seq_state, clk_state);
+    if (rst_n && run_start) begin
+      blh_cov_pkg::collector.start_cg.sample(run_cfg.divider_m1, run_cfg.dead_pre,
+                                             run_cfg.dead_post, 2'(run_cfg.se_depth));
+      for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
+        blh_cov_pkg::collector.domain_cg.sample(run_cfg.pulses[domain], run_cfg.ratio[domain]);
+      end
+    end
+  end
 
   cover_abort_launch_capture :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -86,24 +81,6 @@ module blh_slice_cov
 
   cover_abort_rerun :
   cover property (@(posedge clk) disable iff (!rst_n) abort_new && pat_state == PAT_RERUN);
-
-  // Capture pulses crossed with the domain ratio, merged over domains
-  for (genvar domain = 0; domain < NUM_DOMAINS; domain++) begin : g_domain
-    logic [4:0] pulses_ratio;
-
-    assign pulses_ratio = {run_cfg.pulses[domain], run_cfg.ratio[domain]};
-
-    covergroup domain_cg @(posedge clk);
-      pulses_ratio_cp: coverpoint pulses_ratio iff (rst_n && run_start) {
-        bins p1_r1 = {5'b001_00}; bins p1_r2 = {5'b001_01}; bins p1_r4 = {5'b001_10};
-        bins p2_r1 = {5'b010_00}; bins p2_r2 = {5'b010_01}; bins p2_r4 = {5'b010_10};
-        bins p3_r1 = {5'b011_00}; bins p3_r2 = {5'b011_01}; bins p3_r4 = {5'b011_10};
-        bins p4_r1 = {5'b100_00}; bins p4_r2 = {5'b100_01}; bins p4_r4 = {5'b100_10};
-      }
-    endgroup
-
-    domain_cg domain_cov = new();
-  end
 
   // Weighting and hold fill in BIST shifts
   cover_weight_on :

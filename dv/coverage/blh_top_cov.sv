@@ -98,31 +98,19 @@ module blh_top_cov
   assign table_write = psel && penable && pwrite && pready && paddr[15];
   assign table_partition = PART_W'(paddr[14:9]);
 
-  // Result codes and fault codes at the safety-manager port
-  for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_partition
-    logic [3:0] admit_key;
-
-    assign admit_key = {admit_class[partition], sched_cfg.prio[partition]};
-
-    covergroup partition_cg @(posedge clk);
-      done_result_cp: coverpoint sm_result[partition] iff (rst_n && sm_done[partition]) {
-        bins result[] = {[0 : 9]};
-      }
-      source_priority_cp: coverpoint admit_key iff (rst_n && admitted[partition]) {
-        bins class_priority[] = {[0 : 11]};
-      }
-    endgroup
-
-    partition_cg partition_cov = new();
+  // Sample result codes, fault codes and admissions
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
+        if (sm_done[partition]) blh_cov_pkg::collector.result_cg.sample(sm_result[partition], 1'b0);
+        if (admitted[partition]) begin
+          blh_cov_pkg::collector.admit_cg.sample(admit_class[partition],
+                                                 sched_cfg.prio[partition]);
+        end
+      end
+      if (sm_fault_valid && sm_fault_ready) blh_cov_pkg::collector.result_cg.sample(sm_fault_code, 1'b1);
+    end
   end
-
-  covergroup fault_cg @(posedge clk);
-    fault_code_cp: coverpoint sm_fault_code iff (rst_n && sm_fault_valid && sm_fault_ready) {
-      bins code[] = {[1 : 9]};
-    }
-  endgroup
-
-  fault_cg fault_cov = new();
 
   cover_fault_ready_wait :
   cover property (@(posedge clk) disable iff (!rst_n)
