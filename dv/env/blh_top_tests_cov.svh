@@ -4,6 +4,9 @@ task dispatch_cov(output bit handled);
   handled = 1;
   case (name)
     "apb_tap_same_cycle": apb_tap_same_cycle();
+    "tap_pause": tap_pause();
+    "cov_configs": cov_configs();
+    "abort_sweep": abort_sweep();
     default: handled = 0;
   endcase
 endtask
@@ -194,4 +197,229 @@ task apb_tap_same_cycle();
   env.apb.write(blh_top_regs::HOLD_LIMIT, 32'hFFFF_FFFF);
   env.wait_cycles(20);
   env.sm.dones.delete();
+endtask
+
+// ---------------------------------------------------------------------------
+// TAP pause states
+// ---------------------------------------------------------------------------
+
+// Step the TAP through a list of TMS values
+task pin_walk(string path);
+  foreach (path[i]) pin_tms(path[i] == "1");
+endtask
+
+// Shift bits of a register with TMS low, the last one optionally leaving
+task pin_shift_part(int unsigned first, int unsigned count, bit [63:0] data_in, bit leave,
+                    inout bit [63:0] data_out);
+  bit tdo;
+  for (int unsigned i = first; i < first + count; i++) begin
+    pin_tick(leave && i == first + count - 1, data_in[i], tdo);
+    data_out[i] = tdo;
+  end
+endtask
+
+// Take every pause and exit-2 state and the arcs that ordinary scans skip,
+// with scans split across the pauses that must still shift and update as one
+task tap_pause();
+  bit [63:0] data_out;
+  bit [63:0] request;
+  bit [31:0] rdata;
+  bit error;
+  bit core_in_reset;
+  bit [31:0] value = 32'h0000_3A5C;
+
+  pins_take();
+  pin_trst(1'b0);
+  #100ns;
+  env.tap.vif.remote_tms = 1'b1;
+  #10ns;
+  pin_trst(1'b1);
+  pin_idle_from_reset();
+
+  // IDCODE through Capture-DR to Exit1-DR, a pause, then the whole shift
+  blh_top_log::info("IDCODE scan with a pause before the shift");
+  pin_walk("101010");
+  data_out = '0;
+  pin_shift_part(0, 32, 64'(0), 1, data_out);
+  blh_top_log::check("IDCODE after a pause", data_out[31:0], TAP_IDCODE);
+
+  // Leave through Pause-DR, Exit2-DR and Update-DR, then Select-IR to reset
+  pin_walk("011111");
+  if (pin_state != TAP_TLR) blh_top_log::error($sformatf("TAP state %0d, wanted reset", pin_state));
+  pin_ir = blh_tap_agent::IR_IDCODE;
+  pin_walk("0");
+
+  // REGACC into IR, paused twice
+  blh_top_log::info("REGACC instruction scan with pauses");
+  pin_walk("1101010");
+  data_out = '0;
+  pin_shift_part(0, 3, 64'(blh_tap_agent::IR_REGACC), 1, data_out);
+  pin_walk("01");
+  if (pin_state != 14) blh_top_log::error($sformatf("TAP state %0d, wanted Exit2-IR", pin_state));
+  pin_walk("0");
+  pin_shift_part(3, 1, 64'(blh_tap_agent::IR_REGACC), 1, data_out);
+  blh_top_log::check("IR capture across a pause", data_out[3:0], 4'b0001);
+  pin_walk("0011");
+  pin_ir = blh_tap_agent::IR_REGACC;
+
+  // A REGACC write split by a pause, entered from Update-IR through Select-DR
+  blh_top_log::info("REGACC write split by a pause");
+  request = '0;
+  request[1:0] = 2'd2;
+  request[17:2] = REG_LOG_STALL_LIMIT;
+  request[49:18] = value;
+  pin_walk("100");
+  pin_shift_part(0, 21, request, 1, data_out);
+  pin_walk("0001");
+  if (pin_state != TAP_EXIT1_DR + 2) begin
+    blh_top_log::error($sformatf("TAP state %0d, wanted Exit2-DR", pin_state));
+  end
+  pin_walk("0");
+  pin_shift_part(21, 29, request, 1, data_out);
+  pin_walk("10");
+  pin_regacc_status(rdata, error, core_in_reset);
+  if (error || core_in_reset) blh_top_log::error("REGACC write split by a pause failed");
+  env.apb.read_check(REG_LOG_STALL_LIMIT, value, '1, "LOG_STALL_LIMIT after a paused TAP write");
+  pins_release();
+  env.apb.write(REG_LOG_STALL_LIMIT, 32'h0100);
+endtask
+
+// ---------------------------------------------------------------------------
+// Run settings that the other tests leave out
+// ---------------------------------------------------------------------------
+
+// Odd dividers, long dead times, three and four pulses at every ratio and the
+// deepest scan-enable pipeline, each checked against the model
+task cov_configs();
+  blh_top_run run;
+  program_globals();
+
+  // Divider 3 with 15 cycles of dead time on both sides
+  run = generic_run(GENERIC_PART, 1, 2, 2, 4, 0);
+  run.cfg.divider = 3;
+  run.cfg.dead_pre = 15;
+  run.cfg.dead_post = 15;
+  program_and_run(run);
+
+  // Divider 5 with three pulses in a 1:1 domain
+  run = generic_run(GENERIC_PART, 1, 2, 2, 4, 0);
+  run.cfg.divider = 5;
+  run.cfg.pulses[0] = 3;
+  program_and_run(run);
+
+  // Divider 6 with three pulses in a 1:2 domain
+  run = generic_run(GENERIC_PART, 1, 2, 2, 4, 0);
+  run.cfg.divider = 6;
+  run.cfg.ratio_code[0] = 1;
+  run.cfg.pulses[0] = 3;
+  program_and_run(run);
+
+  // Divider 8 with three and four pulses in 1:4 domains at depth 3
+  run = generic_run(GENERIC_PART, 1, 2, 2, 4, 0);
+  run.cfg.divider = 8;
+  run.cfg.se_depth = 3;
+  for (int unsigned d = 0; d < DOMAINS; d++) begin
+    run.cfg.ratio_code[d] = 2;
+    run.cfg.pulses[d] = (d == 0) ? 3 : 4;
+  end
+  program_and_run(run);
+endtask
+
+// ---------------------------------------------------------------------------
+// Aborts swept across a whole run
+// ---------------------------------------------------------------------------
+
+// Start a run and abort it a number of cycles after the request, or let it
+// finish when it ends first. Every abort before the run's end gives ABORTED.
+task abort_at_offset(blh_top_run run, int unsigned offset, int unsigned expected,
+                     output bit aborted);
+  blh_top_done_t done;
+  bit seen = 0;
+  int unsigned p = run.partition;
+  env.arm(run, 0);
+  env.sm.request(p);
+  for (int unsigned cycle = 0; cycle < offset && !seen; cycle++) begin
+    env.wait_cycles(1);
+    seen = env.sm.take_done(p, done);
+  end
+  aborted = !seen;
+  if (aborted) begin
+    env.part_vif.cfg_stop[p] = 1'b1;
+    env.sm.abort(p);
+    env.scoreboard.note_abort(p);
+    env.wait_done(p, 20_000, done, seen);
+  end
+  if (seen) begin
+    blh_top_log::check($sformatf("sm_result with the abort %0d cycles after the request", offset),
+                       done.result, aborted ? MODEL_ABORTED : expected);
+  end
+  env.wait_released(p);
+  env.disarm(p);
+  env.part_vif.cfg_stop[p] = 1'b0;
+  env.check_counters();
+  env.wait_cycles(20);
+  env.sm.reports.delete();
+endtask
+
+// Pop every record of the fail log
+task drain_fail_log();
+  bit [31:0] status;
+  env.apb.read(blh_top_regs::FAILLOG_STATUS, status);
+  repeat (status[7:0]) env.apb.write(blh_top_regs::FAILLOG_POP, 32'h1);
+endtask
+
+task abort_sweep();
+  blh_top_run run;
+  blh_top_done_t done;
+  bit seen;
+  bit aborted;
+  longint unsigned start;
+  int unsigned length;
+  int unsigned expected;
+  int unsigned p = GENERIC_PART;
+  program_globals();
+
+  // Time one short run from its request to its end
+  run = generic_run(p, 1, 1, 1, 2, 0);
+  run.compute();
+  expected = run.model.outcome(run.expected_crc);
+  env.program_config(run);
+  env.program_table(run);
+  env.arm(run, 0);
+  start = env.cycle();
+  env.sm.request(p);
+  env.wait_done(p, 20_000, done, seen);
+  length = int'(env.cycle() - start);
+  env.wait_released(p);
+  env.disarm(p);
+  env.sm.reports.delete();
+  blh_top_log::info($sformatf("a short run takes %0d cycles from request to sm_done", length));
+
+  // Abort at every cycle of the run
+  for (int unsigned offset = 0; offset <= length + 2; offset++) begin
+    abort_at_offset(run, offset, expected, aborted);
+  end
+
+  // Abort a failing run with diagnosis on, across its rerun
+  run = generic_run(p, 2, 2, 2, 3, 0);
+  run.cfg.diag_en = 1'b1;
+  run.golden_flip[0] = 1'b1;
+  run.compute();
+  expected = run.model.outcome(run.expected_crc);
+  env.program_config(run);
+  env.program_table(run);
+  env.arm(run, 0);
+  start = env.cycle();
+  env.sm.request(p);
+  env.wait_done(p, 40_000, done, seen);
+  length = int'(env.cycle() - start);
+  env.wait_released(p);
+  env.disarm(p);
+  env.sm.reports.delete();
+  drain_fail_log();
+  blh_top_log::info($sformatf("a run with a rerun takes %0d cycles", length));
+  for (int unsigned offset = length / 2; offset <= length; offset += 3) begin
+    abort_at_offset(run, offset, expected, aborted);
+    drain_fail_log();
+  end
 endtask
