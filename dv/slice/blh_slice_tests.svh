@@ -1225,13 +1225,17 @@ class blh_slice_tests;
                                      shifts_at_stop));
     end
 
-    // Check that nothing moves while held
+    // Check that no shift or capture reaches the partition while held. Mission
+    // clock edges may still come until the scan entry stops the clocks.
     repeat (300) begin
       env.wait_cycles(1);
       if (!vif.up.status.stopped) blh_slice_log::error("held run left stopped");
-      if (vif.edge_strobe != '0) blh_slice_log::error("pulse at the partition while held");
+      if (vif.shift_pulse || vif.capture_edge) begin
+        blh_slice_log::error("shift or capture at the partition while held");
+      end
     end
     if (env.monitor.shifts != shifts_at_stop) blh_slice_log::error("held run shifted");
+    if (env.monitor.windows != 0) blh_slice_log::error("held run opened a capture window");
     if (env.fabric.dones.size() != 0) blh_slice_log::error("held run ended while held");
 
     // Release and compare the whole run with the model
