@@ -139,7 +139,7 @@ Point                                   Hit when
                                         unmasked chain shifts
 ``apb_tap_same_write``                  APB and TAP write one register in one
                                         cycle
-``two_ate_runs``                        Two slices run in ATE mode at once
+``two_ate_runs`` (large)                Two slices run in ATE mode at once
 ``log_full_drop``                       A fail record is dropped
 ``source_priority.<class>_p<n>``        A partition is admitted for a safety,
                                         software or timer request at

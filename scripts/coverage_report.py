@@ -76,7 +76,12 @@ def read_exclusions(path):
         if len(parts) < 3 or parts[0] not in ("line", "expr", "toggle", "fsm_state", "fsm_arc"):
             errors.append(f"{path}:{number}: needs a kind, a point and a reason")
             continue
-        rules.append({"kind": parts[0], "pattern": parts[1], "reason": parts[2], "used": 0})
+        rule = {"kind": parts[0], "pattern": parts[1], "reason": parts[2], "used": 0, "build": None}
+        # A build prefix limits a code exclusion to data of that build alone
+        prefix, _, rest = parts[1].partition(":")
+        if parts[0] != "toggle" and prefix in ("small", "large"):
+            rule["build"], rule["pattern"] = prefix, rest
+        rules.append(rule)
     return rules, errors
 
 
@@ -211,7 +216,10 @@ def main():
     rules, errors = read_exclusions(args.exclusions)
     for error in errors:
         verdict(False, error)
-    print(f"coverage: {len(rules)} exclusions in {args.exclusions}")
+    applied = [rule for rule in rules if rule["build"] is None or builds == [rule["build"]]]
+    print(f"coverage: {len(rules)} exclusions in {args.exclusions}, {len(applied)} apply to "
+          f"the {' and '.join(builds)} build data")
+    rules = applied
 
     # Check that every run of make test left its data
     points_by_build = {}

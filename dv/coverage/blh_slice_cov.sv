@@ -4,23 +4,23 @@ module blh_slice_cov
   import blh_build_pkg::*;
   import blh_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input blh_slice_ctrl_t                       ctrl,
-    input blh_run_cfg_t                          run_cfg,
-    input logic                                  run_start,
-    input blh_slice_done_t                       run_done,
-    input logic            [                3:0] seq_state,
-    input logic            [                2:0] clk_state,
-    input logic            [                3:0] pat_state,
-    input logic            [NUM_DOMAINS-1:0]     capture_pulse,
-    input logic                                  prpg_step,
-    input logic                                  prpg_reseed,
-    input logic                                  prpg_weight_en,
-    input logic            [                3:0] prpg_threshold,
-    input logic                                  decomp_active,
-    input logic                                  decomp_push_ready,
-    input logic                                  decomp_pop_valid
+    input logic                              clk,
+    input logic                              rst_n,
+    input blh_slice_ctrl_t                   ctrl,
+    input blh_run_cfg_t                      run_cfg,
+    input logic                              run_start,
+    input blh_slice_done_t                   run_done,
+    input logic            [            3:0] seq_state,
+    input logic            [            2:0] clk_state,
+    input logic            [            3:0] pat_state,
+    input logic            [NUM_DOMAINS-1:0] capture_pulse,
+    input logic                              prpg_step,
+    input logic                              prpg_reseed,
+    input logic                              prpg_weight_en,
+    input logic            [            3:0] prpg_threshold,
+    input logic                              decomp_active,
+    input logic                              decomp_push_ready,
+    input logic                              decomp_pop_valid
 );
 
   localparam logic [2:0] CLK_CAPTURE = 3'd4;

@@ -5,31 +5,31 @@ module blh_top_cov
   import blh_pkg::*;
   import blh_access_pkg::*;
 (
-    input logic                                         clk,
-    input logic                                         rst_n,
-    input logic              [    NUM_PARTITIONS-1:0]   sm_test_req,
-    input logic              [    NUM_PARTITIONS-1:0]   sm_done,
-    input logic              [    NUM_PARTITIONS-1:0][3:0] sm_result,
-    input logic                                         sm_fault_valid,
-    input logic                                         sm_fault_ready,
-    input logic              [                   3:0]   sm_fault_code,
-    input logic                                         psel,
-    input logic                                         penable,
-    input logic                                         pwrite,
-    input logic                                         pready,
-    input logic              [                  15:0]   paddr,
-    input blh_reg_req_t                                 apb_req,
-    input logic                                         apb_grant,
-    input blh_reg_req_t                                 tap_req,
-    input logic                                         tap_grant,
-    input blh_sched_cfg_t                               sched_cfg,
-    input blh_sw_cmd_t                                  sw_cmd,
-    input blh_sched_status_t                            sched_status,
-    input blh_log_status_t                              log_status,
-    input blh_slice_status_t [    NUM_PARTITIONS-1:0]   slice_status,
+    input logic clk,
+    input logic rst_n,
+    input logic [NUM_PARTITIONS-1:0] sm_test_req,
+    input logic [NUM_PARTITIONS-1:0] sm_done,
+    input logic [NUM_PARTITIONS-1:0][3:0] sm_result,
+    input logic sm_fault_valid,
+    input logic sm_fault_ready,
+    input logic [3:0] sm_fault_code,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic pready,
+    input logic [15:0] paddr,
+    input blh_reg_req_t apb_req,
+    input logic apb_grant,
+    input blh_reg_req_t tap_req,
+    input logic tap_grant,
+    input blh_sched_cfg_t sched_cfg,
+    input blh_sw_cmd_t sw_cmd,
+    input blh_sched_status_t sched_status,
+    input blh_log_status_t log_status,
+    input blh_slice_status_t [NUM_PARTITIONS-1:0] slice_status,
     input blh_tb_part_pkg::blh_tb_part_knobs_t [NUM_PARTITIONS-1:0] knobs,
-    input blh_run_cfg_t                                 cfg_run         [NUM_PARTITIONS],
-    input logic              [    NUM_PARTITIONS-1:0]   scan_en
+    input blh_run_cfg_t cfg_run[NUM_PARTITIONS],
+    input logic [NUM_PARTITIONS-1:0] scan_en
 );
 
   localparam int unsigned READY_WAIT = 8;
@@ -88,7 +88,7 @@ module blh_top_cov
   // Reduce the per-partition ports
   always_comb begin
     x_unmasked = 1'b0;
-    ate_runs = 0;
+    ate_runs   = 0;
     for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
       x_unmasked |= scan_en[partition] && (knobs[partition].x_chains & ~cfg_run[partition].chain_mask) != '0;
       ate_runs += int'(slice_status[partition].ate_active);
@@ -104,11 +104,11 @@ module blh_top_cov
       for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
         if (sm_done[partition]) blh_cov_pkg::collector.result_cg.sample(sm_result[partition], 1'b0);
         if (admitted[partition]) begin
-          blh_cov_pkg::collector.admit_cg.sample(admit_class[partition],
-                                                 sched_cfg.prio[partition]);
+          blh_cov_pkg::collector.admit_cg.sample(admit_class[partition], sched_cfg.prio[partition]);
         end
       end
-      if (sm_fault_valid && sm_fault_ready) blh_cov_pkg::collector.result_cg.sample(sm_fault_code, 1'b1);
+      if (sm_fault_valid && sm_fault_ready)
+        blh_cov_pkg::collector.result_cg.sample(sm_fault_code, 1'b1);
     end
   end
 
@@ -128,9 +128,11 @@ module blh_top_cov
   cover property (@(posedge clk) disable iff (!rst_n)
       apb_grant && tap_grant && apb_req.write && tap_req.write && apb_req.addr == tap_req.addr);
 
-  // ATE runs side by side
-  cover_two_ate_runs :
-  cover property (@(posedge clk) disable iff (!rst_n) ate_runs >= 2);
+  // ATE runs side by side, which need two groups
+  if (NUM_GROUPS > 1) begin : g_two_ate_runs
+    cover_two_ate_runs :
+    cover property (@(posedge clk) disable iff (!rst_n) ate_runs >= 2);
+  end
 
   // Fail log full with a record dropped
   cover_log_full_drop :
