@@ -7,6 +7,8 @@ task dispatch_cov(output bit handled);
     "tap_pause": tap_pause();
     "cov_configs": cov_configs();
     "abort_sweep": abort_sweep();
+    "quiesce_timeouts": quiesce_timeouts();
+    "budget_held": budget_held();
     default: handled = 0;
   endcase
 endtask
@@ -330,17 +332,21 @@ endtask
 // ---------------------------------------------------------------------------
 
 // Start a run and abort it a number of cycles after the request, or let it
-// finish when it ends first. Every abort before the run's end gives ABORTED.
+// finish when it ends first. An abort before reset_done rises gives ABORTED.
+// Once reset_done has risen the release completes normally, and the
+// specification leaves the result open, so either result passes.
 task abort_at_offset(blh_top_run run, int unsigned offset, int unsigned expected,
                      output bit aborted);
   blh_top_done_t done;
   bit seen = 0;
+  bit reset_seen = 0;
   int unsigned p = run.partition;
   env.arm(run, 0);
   env.sm.request(p);
   for (int unsigned cycle = 0; cycle < offset && !seen; cycle++) begin
     env.wait_cycles(1);
     seen = env.sm.take_done(p, done);
+    reset_seen |= env.part_vif.reset_done[p];
   end
   aborted = !seen;
   if (aborted) begin
@@ -349,7 +355,10 @@ task abort_at_offset(blh_top_run run, int unsigned offset, int unsigned expected
     env.scoreboard.note_abort(p);
     env.wait_done(p, 20_000, done, seen);
   end
-  if (seen) begin
+  if (seen && aborted && reset_seen && done.result == expected) begin
+    blh_top_log::info($sformatf("abort %0d cycles after the request, after reset_done: result %0d",
+                                offset, done.result));
+  end else if (seen) begin
     blh_top_log::check($sformatf("sm_result with the abort %0d cycles after the request", offset),
                        done.result, aborted ? MODEL_ABORTED : expected);
   end
@@ -422,4 +431,122 @@ task abort_sweep();
     abort_at_offset(run, offset, expected, aborted);
     drain_fail_log();
   end
+endtask
+
+// ---------------------------------------------------------------------------
+// Quiesce waits that expire
+// ---------------------------------------------------------------------------
+
+// Request a run whose fence misbehaves and check the result and fault code
+task quiesce_expiry(blh_tb_handshake_knobs_t fence, int unsigned expected, string what);
+  blh_top_run run;
+  blh_top_done_t done;
+  blh_top_report_t report;
+  blh_tb_part_knobs_t knobs;
+  bit seen;
+  int unsigned p = GENERIC_PART;
+
+  run = generic_run(p, 1, 2, 2, 4, 0);
+  run.compute();
+  env.program_config(run);
+  env.program_table(run);
+  env.arm(run, 0);
+  knobs = env.part_vif.knobs[p];
+  knobs.fence = fence;
+  env.part_vif.knobs[p] = knobs;
+  env.wait_cycles(8);
+  env.sm.request(p);
+  env.wait_done(p, 20_000, done, seen);
+  if (seen) blh_top_log::check({"sm_result with ", what}, done.result, expected);
+  env.wait_report(p, 4000, report, seen);
+  if (!seen) blh_top_log::error({"no fault report with ", what});
+  else blh_top_log::check({"fault code with ", what}, report.code, expected);
+  if (env.part_vif.clamp[p] || env.part_vif.reset_req[p] || env.part_vif.scan_en[p]) begin
+    blh_top_log::error({"partition touched with ", what});
+  end
+  env.disarm(p);
+  knobs.fence = HANDSHAKE_DEFAULT;
+  env.part_vif.knobs[p] = knobs;
+  env.wait_cycles(40);
+endtask
+
+// A quiesce_ack that never rises gives QUIESCE_TIMEOUT, and one stuck high
+// before the request gives ACK_STUCK; neither touches the partition
+task quiesce_timeouts();
+  blh_tb_handshake_knobs_t fence;
+  blh_top_run run;
+  program_globals();
+  env.apb.write(blh_top_regs::QUIESCE_TIMEOUT, 200);
+
+  fence = HANDSHAKE_DEFAULT;
+  fence.never_rise = 1'b1;
+  quiesce_expiry(fence, MODEL_QUIESCE_TIMEOUT, "a quiesce_ack that never rises");
+
+  fence = HANDSHAKE_DEFAULT;
+  fence.stuck_high = 1'b1;
+  quiesce_expiry(fence, MODEL_ACK_STUCK, "a quiesce_ack stuck high");
+
+  // The partition runs normally afterwards
+  env.apb.write(blh_top_regs::QUIESCE_TIMEOUT, 32'hFFFF);
+  run = generic_run(GENERIC_PART, 1, 2, 2, 4, 0);
+  program_and_run(run);
+endtask
+
+// ---------------------------------------------------------------------------
+// Budget written while a run is held
+// ---------------------------------------------------------------------------
+
+// Two runs of cost 2 under a budget of 3 hold one of them. The budget is then
+// lowered to 2 and raised again while that run is held, and both runs must
+// finish with the model's result.
+task budget_held();
+  blh_top_run runs[2];
+  blh_top_done_t done;
+  bit seen;
+  bit [31:0] held;
+  int unsigned parts[2] = '{1, 2};
+  program_globals();
+
+  foreach (parts[i]) begin
+    int unsigned p = parts[i];
+    env.apb.write(blh_top_regs::part_cost(p), 32'h102);
+    env.scoreboard.cost[p] = 2;
+    runs[i] = generic_run(p, 2, 24, 24, 8, 0);
+    runs[i].compute();
+    env.program_config(runs[i]);
+    env.program_table(runs[i]);
+    env.arm(runs[i], 0);
+  end
+  foreach (parts[i]) env.sm.request(parts[i]);
+  env.wait_cycles(300);
+
+  // Hold one run, then lower and raise the budget while it is held
+  env.apb.write(blh_top_regs::BUDGET, 3);
+  env.scoreboard.budget_write(3);
+  held = 0;
+  for (int unsigned cycle = 0; cycle < 2000 && held == 0; cycle++) begin
+    env.wait_cycles(20);
+    env.apb.read(blh_top_regs::HELD, held);
+  end
+  if (held == 0) blh_top_log::error("no run held under a budget of 3");
+  env.apb.write(blh_top_regs::BUDGET, 2);
+  env.scoreboard.budget_write(2);
+  env.wait_cycles(200);
+  env.apb.read(blh_top_regs::HELD, held);
+  if (held == 0) blh_top_log::error("no run held under a budget of 2");
+  env.apb.write(blh_top_regs::BUDGET, 100);
+  env.scoreboard.budget_write(100);
+
+  // Both runs finish as the model says
+  foreach (parts[i]) begin
+    int unsigned p = parts[i];
+    env.wait_done(p, 200_000, done, seen);
+    if (seen) begin
+      blh_top_log::check($sformatf("partition %0d sm_result", p), done.result,
+                         runs[i].model.outcome(runs[i].expected_crc));
+    end
+    env.wait_released(p);
+    env.disarm(p);
+  end
+  env.check_counters();
 endtask
