@@ -30,7 +30,6 @@ FSMS = [
 FUNCTIONAL_FILES = ("dv/coverage/blh_top_cov.sv", "dv/coverage/blh_slice_cov.sv",
                     "dv/coverage/blh_cov_pkg.sv")
 FSM_FILE = "dv/coverage/blh_cov_pkg.sv"
-ARC_SPLIT = 768
 TOP_FILE = "rtl/top/blh_lbist.sv"
 TOP_INSTANCE = "blh_tb_top.dut"
 
@@ -273,10 +272,10 @@ def main():
     fsm_results = {}
     fsm_hits = defaultdict(int)
     for (point_file, hier), count in user.items():
-        found = re.fullmatch(r"(?:__vlAnonCG_)?fsm_cg\.(state|arc)(\d?)_cp\.(state|arc)\[(\d+)\]",
+        found = re.fullmatch(r"(?:__vlAnonCG_)?fsm_cg\.(state|arc)(\d*)_cp\.(state|arc)\[(\d+)\]",
                              hier)
         if point_file == FSM_FILE and found:
-            base = ARC_SPLIT * int(found.group(2) or 0)
+            base = 256 * int(found.group(2) or 0)
             fsm_hits[(found.group(1), base + int(found.group(4)))] += count
     for fsm_id, (source, enum_name, state_var, next_var) in enumerate(FSMS):
         states, arcs = parse_fsm(source, enum_name, state_var, next_var)

@@ -7,15 +7,22 @@ package blh_cov_pkg;
   // sample it through the handle below.
   class blh_cov_collector;
 
-    covergroup fsm_cg with function sample (bit [7:0] state_code, bit [11:0] arc_code, bit arc);
+    // One arc coverpoint of 256 bins per FSM, because larger bin arrays
+    // count wrongly in this Verilator
+    covergroup fsm_cg with function sample (
+        bit [7:0] state_code, bit [3:0] fsm, bit [7:0] arc_code, bit arc
+    );
       state_cp: coverpoint state_code iff (!arc) {bins state[] = {[0 : 255]};}
-      // Split the arcs, because a coverpoint takes at most 1,000 bins
-      arc0_cp: coverpoint arc_code iff (arc) {
-        bins arc[] = {[0 : 767]};
-      }
-      arc1_cp: coverpoint arc_code iff (arc) {bins arc[] = {[768 : 1535]};}
-      arc2_cp: coverpoint arc_code iff (arc) {bins arc[] = {[1536 : 2303]};}
-      arc3_cp: coverpoint arc_code iff (arc) {bins arc[] = {[2304 : 3071]};}
+      arc0_cp: coverpoint arc_code iff (arc && fsm == 0) {bins arc[] = {[0 : 255]};}
+      arc1_cp: coverpoint arc_code iff (arc && fsm == 1) {bins arc[] = {[0 : 255]};}
+      arc2_cp: coverpoint arc_code iff (arc && fsm == 2) {bins arc[] = {[0 : 255]};}
+      arc3_cp: coverpoint arc_code iff (arc && fsm == 3) {bins arc[] = {[0 : 255]};}
+      arc4_cp: coverpoint arc_code iff (arc && fsm == 4) {bins arc[] = {[0 : 255]};}
+      arc5_cp: coverpoint arc_code iff (arc && fsm == 5) {bins arc[] = {[0 : 255]};}
+      arc6_cp: coverpoint arc_code iff (arc && fsm == 6) {bins arc[] = {[0 : 255]};}
+      arc7_cp: coverpoint arc_code iff (arc && fsm == 7) {bins arc[] = {[0 : 255]};}
+      arc8_cp: coverpoint arc_code iff (arc && fsm == 8) {bins arc[] = {[0 : 255]};}
+      arc9_cp: coverpoint arc_code iff (arc && fsm == 9) {bins arc[] = {[0 : 255]};}
     endgroup
 
     covergroup abort_cg with function sample (bit [3:0] seq_state, bit [2:0] clk_state);

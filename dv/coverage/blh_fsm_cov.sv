@@ -13,7 +13,7 @@ module blh_fsm_cov #(
   logic previous_valid_q;
   logic changed;
   logic [7:0] state_code;
-  logic [11:0] arc_code;
+  logic [7:0] arc_code;
 
   // Track the state of the last cycle out of reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -26,17 +26,17 @@ module blh_fsm_cov #(
     end
   end
 
-  // Code every state and arc with the FSM's own number in the top bits
+  // Code every state with the FSM's own number in the top bits
   assign changed = previous_valid_q && previous_q != state;
   assign state_code = {4'(ID), 4'(state)};
-  assign arc_code = {4'(ID), 4'(previous_q), 4'(state)};
+  assign arc_code = {4'(previous_q), 4'(state)};
 
   // Sample each state entered and each change of state
   always @(posedge clk) begin
     if (rst_n && (changed || !previous_valid_q)) begin
-      blh_cov_pkg::collector.fsm_cg.sample(state_code, '0, 1'b0);
+      blh_cov_pkg::collector.fsm_cg.sample(state_code, '0, '0, 1'b0);
     end
-    if (rst_n && changed) blh_cov_pkg::collector.fsm_cg.sample('0, arc_code, 1'b1);
+    if (rst_n && changed) blh_cov_pkg::collector.fsm_cg.sample('0, 4'(ID), arc_code, 1'b1);
   end
 
 endmodule
