@@ -178,6 +178,8 @@ coverage:
 	@for list in $(COVERAGE_OUT)/expected_*.txt; do \
 	  name=$${list##*/expected_}; name=$${name%.txt}; \
 	  files=$$(while read -r file; do [[ -f $$file ]] && echo $$file; done < $$list); \
+	  files=$$(python3 scripts/coverage_report.py --scrub $(COVERAGE_OUT)/scrubbed/$$name $$files) \
+	    || exit 1; \
 	  if [[ -n $$files ]]; then \
 	    verilator_coverage --write $(COVERAGE_OUT)/$$name.dat $$files || exit 1; \
 	  fi; \

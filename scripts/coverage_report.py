@@ -63,6 +63,22 @@ def read_points(path):
     return points
 
 
+def scrub(directory, paths):
+    """Copy .dat files, dropping collector bins from files without a live collector."""
+    Path(directory).mkdir(parents=True, exist_ok=True)
+    for index, path in enumerate(paths):
+        lines = Path(path).read_text(encoding="utf-8", errors="replace").splitlines(keepends=True)
+        alive = [line for line in lines if "alive_cg.alive_cp.constructed" in line]
+        keep = lines
+        if not (alive and alive[0].rstrip().endswith("' 1")):
+            keep = [line for line in lines if "v_covergroup/" not in line]
+            print(f"coverage: no collector in {path}, {len(lines) - len(keep)} covergroup bins dropped",
+                  file=sys.stderr)
+        target = Path(directory) / f"{index:03d}.dat"
+        target.write_text("".join(keep), encoding="utf-8")
+        print(target)
+
+
 def read_exclusions(path):
     """Exclusion rules: kind, pattern and a reason each."""
     rules = []
@@ -186,6 +202,9 @@ def figure(hit, total):
 
 
 def main():
+    if len(sys.argv) > 2 and sys.argv[1] == "--scrub":
+        scrub(sys.argv[2], sys.argv[3:])
+        return 0
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True, help="coverage folder with <build>.dat files")
     parser.add_argument("--builds", required=True, help="builds whose data was merged")

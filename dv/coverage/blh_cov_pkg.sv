@@ -122,7 +122,16 @@ package blh_cov_pkg;
       }
     endgroup
 
+    // Sampled once on construction. A testbench that binds no cover module
+    // never constructs the collector, and its file then holds bins with
+    // random counts, which the report drops unless this bin reads exactly 1.
+    covergroup alive_cg with function sample (bit alive);
+      alive_cp: coverpoint alive {bins constructed = {1};}
+    endgroup
+
     function new();
+      alive_cg = new();
+      alive_cg.sample(1'b1);
       fsm_cg = new();
       abort_cg = new();
       start_cg = new();
