@@ -71,7 +71,12 @@ it enters and each change from one state to another, coded as the FSM
 number followed by the state encodings, into one covergroup in
 ``blh_cov_pkg``. Every covergroup of the testbench has exactly one instance
 in that package, because Verilator writes the bins of only the first
-instance of a covergroup to the coverage file. ``scripts/coverage_report.py`` reads
+instance of a covergroup to the coverage file. A testbench that binds no
+cover module never builds the collector, and Verilator then writes its bins
+with random counts. The collector therefore samples one sentinel bin when it
+is built, and ``make coverage`` drops the covergroup bins of every file in
+which that bin does not read exactly 1. Arc coverpoints hold 256 bins each,
+one per FSM, because larger bin arrays count wrongly in Verilator 5.052. ``scripts/coverage_report.py`` reads
 the state names and encodings from the enum in the RTL and the arcs from the
 ``case`` on the state register in the next-state logic. An assignment ahead
 of that ``case`` counts as an arc from every state. An arc that was taken but
