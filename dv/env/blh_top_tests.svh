@@ -74,6 +74,7 @@ class blh_top_tests;
         if (!handled) dispatch_reset(handled);
         if (!handled) dispatch_tap(handled);
         if (!handled) dispatch_cov(handled);
+        if (!handled) dispatch_dr16(handled);
         if (!handled) blh_top_log::error($sformatf("no test named %s", name));
       end
     endcase
@@ -303,4 +304,5 @@ class blh_top_tests;
   `include "blh_top_tests_reset.svh"
   `include "blh_top_tests_tap.svh"
   `include "blh_top_tests_cov.svh"
+  `include "blh_top_tests_dr16.svh"
 endclass

@@ -8,9 +8,10 @@ TOP_TESTS_RESET := reset_por reset_warm reset_warm_faulted reset_trst reset_warm
 	reset_warm_snapshot
 TOP_TESTS_TAP := tap_regs tap_trst_stop
 TOP_TESTS_COV := apb_tap_same_cycle tap_pause cov_configs abort_sweep quiesce_timeouts budget_held
+TOP_TESTS_DR16 := dr16_recover_admit dr16_budget_spacing
 TOP_TESTS := bist_e2e bist_wrong_golden bist_x_source dr01_top overhead sample_kyupy ate_run \
 	tap_openocd invariants_random $(TOP_TESTS_DEPTH) $(TOP_TESTS_ATE) $(TOP_TESTS_DIAG) \
-	$(TOP_TESTS_RANDOM) $(TOP_TESTS_RESET) $(TOP_TESTS_TAP) $(TOP_TESTS_COV)
+	$(TOP_TESTS_RANDOM) $(TOP_TESTS_RESET) $(TOP_TESTS_TAP) $(TOP_TESTS_COV) $(TOP_TESTS_DR16)
 TOP_TEST ?= $(TOP_TESTS)
 
 # A test named <test>_s<N> for a test listed here runs with seed N
