@@ -3,6 +3,7 @@
 class blh_tap_agent;
   localparam int unsigned IR_W = 4;
   localparam int unsigned REGACC_W = 50;
+  localparam int unsigned STATUS_W = 4;
   localparam bit [3:0] IR_IDCODE = 4'b0001;
   localparam bit [3:0] IR_REGACC = 4'b1000;
   localparam bit [3:0] IR_BYPASS = 4'b1111;
@@ -10,6 +11,9 @@ class blh_tap_agent;
   virtual blh_tap_if vif;
   bit [3:0] current_ir;
   int unsigned poll_limit = 64;
+  // Idle tck cycles before a status capture, enough for the handshake to
+  // return in one poll
+  int unsigned poll_idle = 6;
   event update_done;
 
   function new(virtual blh_tap_if vif);
@@ -140,9 +144,12 @@ class blh_tap_agent;
     dr_scan(REGACC_W, request, status);
     ->update_done;
     polls = 0;
+
+    // A write needs only the status bits. The shorter scan leaves zeros, an
+    // operation of none, in the op field at its update.
     do begin
-      idle(4);
-      dr_scan(REGACC_W, 0, status);
+      idle(poll_idle);
+      dr_scan((op == 2'd1) ? REGACC_W : STATUS_W, 0, status);
       polls++;
     end while ((status[3] || !status[0]) && polls < poll_limit);
     if (polls >= poll_limit) begin

@@ -243,52 +243,44 @@ task tap_regs();
   // Read-only registers
   blh_top_log::info("read-only registers over TAP");
   tap_read_check(blh_top_regs::ID, 32'h424C_0100, '1, "ID");
-  if (FULL_SIZE) begin
-    tap_read_check(blh_top_regs::CHAINS, CHAINS, '1, "CHAINS");
-    tap_read_check(blh_top_regs::window(p, blh_top_regs::RESULT), 32'h0F, '1, "RESULT");
-    tap_read_check(blh_top_regs::COUNTED, 32'hFFFF_0000, '1, "COUNTED");
-    tap_write_check(blh_top_regs::ID, 32'h0, 1, 32'h424C_0100, '1, "ID after a TAP write");
-    tap_write_check(blh_top_regs::window(p, blh_top_regs::STATUS), 32'hFF, 1, 32'h0, '1,
-                    "STATUS after a TAP write");
-  end
+  tap_read_check(blh_top_regs::CHAINS, CHAINS, '1, "CHAINS");
+  tap_read_check(blh_top_regs::window(p, blh_top_regs::RESULT), 32'h0F, '1, "RESULT");
+  tap_read_check(blh_top_regs::COUNTED, 32'hFFFF_0000, '1, "COUNTED");
+  tap_write_check(blh_top_regs::ID, 32'h0, 1, 32'h424C_0100, '1, "ID after a TAP write");
+  tap_write_check(blh_top_regs::window(p, blh_top_regs::STATUS), 32'hFF, 1, 32'h0, '1,
+                  "STATUS after a TAP write");
 
   // Unmapped addresses
   blh_top_log::info("unmapped addresses over TAP");
   tap_read_check(16'h000C, 0, 0, "unmapped", 1);
-  if (FULL_SIZE) env.tap.write(blh_top_regs::table_part(p, 0, 'h14), 32'h1, 1);
+  env.tap.write(blh_top_regs::table_part(p, 0, 'h14), 32'h1, 1);
 
   // Configuration and read-write registers, unused bits read as 0
   blh_top_log::info("configuration and read-write registers over TAP");
-  if (FULL_SIZE) begin
-    tap_read_check(blh_top_regs::BUDGET, 32'hFFFF, '1, "BUDGET reset value");
-    tap_write_check(blh_top_regs::BUDGET, 32'hABCD_0123, 0, 32'h0123, '1, "BUDGET");
-    tap_write_check(blh_top_regs::part_cost(q), 32'hFFFF_FFFF, 0, 32'h3FF, '1, "PART_COST");
-    tap_write_check(blh_top_regs::KEYON_MASK, 32'hFFFF_FFFF, 0, part_mask, '1, "KEYON_MASK");
-    tap_write_check(blh_top_regs::QUIESCE_TIMEOUT, 32'h1234_5678, 0, 32'h5678, '1,
-                    "QUIESCE_TIMEOUT");
-    tap_write_check(blh_top_regs::IRQ_ENABLE, 32'h1F, 0, 32'h1F, '1, "IRQ_ENABLE");
-    tap_read_check(blh_top_regs::window(p, 'h04), 32'h11, '1, "TIMING reset value");
-    tap_read_check(blh_top_regs::window(p, 'h08), capture_reset, '1, "CAPTURE reset value");
-    tap_read_check(blh_top_regs::window(p, 'h0C), stagger_reset, '1, "STAGGER reset value");
-    tap_write_check(blh_top_regs::window(p, blh_top_regs::RUN_CTRL), 32'h0003_0137, 0,
-                    32'h0003_0137, '1, "RUN_CTRL");
-    tap_write_check(blh_top_regs::window(p, 'h40), 32'hA5A5_0F0F, 0, 32'hA5A5_0F0F, '1,
-                    "CHAIN_MASK word 0");
-    tap_write_check(blh_top_regs::window(p, blh_top_regs::EXPECTED_CRC), 32'hC0FF_EE11, 0,
-                    32'hC0FF_EE11, '1, "EXPECTED_CRC");
-    tap_read_check(blh_top_regs::window(p, blh_top_regs::EXPECTED_CRC), 32'hC0FF_EE11, '1,
-                   "EXPECTED_CRC read back over TAP");
-  end
+  tap_read_check(blh_top_regs::BUDGET, 32'hFFFF, '1, "BUDGET reset value");
+  tap_write_check(blh_top_regs::BUDGET, 32'hABCD_0123, 0, 32'h0123, '1, "BUDGET");
+  tap_write_check(blh_top_regs::part_cost(q), 32'hFFFF_FFFF, 0, 32'h3FF, '1, "PART_COST");
+  tap_write_check(blh_top_regs::KEYON_MASK, 32'hFFFF_FFFF, 0, part_mask, '1, "KEYON_MASK");
+  tap_write_check(blh_top_regs::QUIESCE_TIMEOUT, 32'h1234_5678, 0, 32'h5678, '1,
+                  "QUIESCE_TIMEOUT");
+  tap_write_check(blh_top_regs::IRQ_ENABLE, 32'h1F, 0, 32'h1F, '1, "IRQ_ENABLE");
+  tap_read_check(blh_top_regs::window(p, 'h04), 32'h11, '1, "TIMING reset value");
+  tap_read_check(blh_top_regs::window(p, 'h08), capture_reset, '1, "CAPTURE reset value");
+  tap_read_check(blh_top_regs::window(p, 'h0C), stagger_reset, '1, "STAGGER reset value");
+  tap_write_check(blh_top_regs::window(p, blh_top_regs::RUN_CTRL), 32'h0003_0137, 0,
+                  32'h0003_0137, '1, "RUN_CTRL");
+  tap_write_check(blh_top_regs::window(p, 'h40), 32'hA5A5_0F0F, 0, 32'hA5A5_0F0F, '1,
+                  "CHAIN_MASK word 0");
+  tap_write_check(blh_top_regs::window(p, blh_top_regs::EXPECTED_CRC), 32'hC0FF_EE11, 0,
+                  32'hC0FF_EE11, '1, "EXPECTED_CRC");
+  tap_read_check(blh_top_regs::window(p, blh_top_regs::EXPECTED_CRC), 32'hC0FF_EE11, '1,
+                 "EXPECTED_CRC read back over TAP");
 
   // Write-only commands read 0, and W1C status
   blh_top_log::info("commands and W1C status over TAP");
   tap_read_check(blh_top_regs::CMD_START, 0, '1, "CMD_START reads 0");
-  if (FULL_SIZE) begin
-    tap_read_check(blh_top_regs::FAILLOG_POP, 0, '1, "FAILLOG_POP reads 0");
-    tap_done_event(p);
-  end else begin
-    raise_irq(p);
-  end
+  tap_read_check(blh_top_regs::FAILLOG_POP, 0, '1, "FAILLOG_POP reads 0");
+  tap_done_event(p);
   tap_read_check(blh_top_regs::IRQ_STATUS, 32'h1, 32'h1F, "IRQ_STATUS.done");
   env.wait_cycles(4);
   if (!env.sm.vif.irq) blh_top_log::error("irq low with IRQ_STATUS.done enabled");
@@ -297,35 +289,33 @@ task tap_regs();
   env.wait_cycles(4);
   if (env.sm.vif.irq) blh_top_log::error("irq high after the W1C over TAP");
 
-  if (FULL_SIZE) begin
-    // Table entries staged and committed over TAP
-    blh_top_log::info("table entries over TAP");
-    entry_a = new(blh_top_run::random64(), blh_top_run::random64(), 17, 8'h5A, 1, 4'h3);
-    env.write_entry(p, 2, entry_a, 1);
-    for (int unsigned offset = 0; offset <= 'h10; offset += 4) begin
-      env.apb.read_check(blh_top_regs::table_part(p, 2, offset), entry_a.part_word(offset), '1,
-                         "table part written over TAP");
-      tap_read_check(blh_top_regs::table_part(p, 2, offset), entry_a.part_word(offset), '1,
-                     "table part read over TAP");
-    end
-
-    // A commit with parts of another entry, or with parts missing, is refused
-    env.apb.read(blh_top_regs::table_part(p, 3, 'h00), word);
-    env.tap.write(blh_top_regs::table_part(p, 3, 'h00), 32'h1111_1111);
-    env.tap.write(blh_top_regs::table_part(p, 3, 'h04), 32'h2222_2222);
-    env.tap.write(blh_top_regs::table_part(p, 3, 'h08), 32'h3333_3333);
-    env.tap.write(blh_top_regs::table_part(p, 3, 'h0C), 32'h4444_4444);
-    env.tap.write(blh_top_regs::table_part(p, 2, 'h10), 32'h0000_0001, 1);
-    tap_read_check(blh_top_regs::table_part(p, 2, 'h10), entry_a.part_word('h10), '1,
-                   "CONTROL after a mismatched commit");
-    env.tap.write(blh_top_regs::table_part(p, 3, 'h10), 32'h0000_0001, 1);
-    env.apb.read_check(blh_top_regs::table_part(p, 3, 'h00), word, '1,
-                       "SEED_LO after a refused commit");
+  // Table entries staged and committed over TAP
+  blh_top_log::info("table entries over TAP");
+  entry_a = new(blh_top_run::random64(), blh_top_run::random64(), 17, 8'h5A, 1, 4'h3);
+  env.write_entry(p, 2, entry_a, 1);
+  for (int unsigned offset = 0; offset <= 'h10; offset += 4) begin
+    env.apb.read_check(blh_top_regs::table_part(p, 2, offset), entry_a.part_word(offset), '1,
+                       "table part written over TAP");
+    tap_read_check(blh_top_regs::table_part(p, 2, offset), entry_a.part_word(offset), '1,
+                   "table part read over TAP");
   end
+
+  // A commit with parts of another entry, or with parts missing, is refused
+  env.apb.read(blh_top_regs::table_part(p, 3, 'h00), word);
+  env.tap.write(blh_top_regs::table_part(p, 3, 'h00), 32'h1111_1111);
+  env.tap.write(blh_top_regs::table_part(p, 3, 'h04), 32'h2222_2222);
+  env.tap.write(blh_top_regs::table_part(p, 3, 'h08), 32'h3333_3333);
+  env.tap.write(blh_top_regs::table_part(p, 3, 'h0C), 32'h4444_4444);
+  env.tap.write(blh_top_regs::table_part(p, 2, 'h10), 32'h0000_0001, 1);
+  tap_read_check(blh_top_regs::table_part(p, 2, 'h10), entry_a.part_word('h10), '1,
+                 "CONTROL after a mismatched commit");
+  env.tap.write(blh_top_regs::table_part(p, 3, 'h10), 32'h0000_0001, 1);
+  env.apb.read_check(blh_top_regs::table_part(p, 3, 'h00), word, '1,
+                     "SEED_LO after a refused commit");
 
   // APB and TAP part-writes to different entries interleave (DR-11)
   blh_top_log::info("APB and TAP part-writes interleaved");
-  for (int unsigned delay = 0; delay < (FULL_SIZE ? 6 : 1); delay++) begin
+  for (int unsigned delay = 0; delay < 6; delay++) begin
     entry_a = new(blh_top_run::random64(), blh_top_run::random64(), 1 + delay, 8'(delay), 0, 0);
     entry_b = new(blh_top_run::random64(), blh_top_run::random64(), 100 + delay, 8'h81, 1, 0);
     for (int unsigned offset = 0; offset <= 'h10; offset += 4) begin
@@ -358,18 +348,13 @@ task tap_regs();
   env.tap.write(blh_top_regs::table_part(q, 6, 'h10), entry_a.part_word('h10), 1);
   env.apb.write(blh_top_regs::table_part(q, 6, 'h10), entry_a.part_word('h10));
   for (int unsigned offset = 0; offset <= 'h10; offset += 4) begin
-    if (FULL_SIZE) begin
-      tap_read_check(blh_top_regs::table_part(q, 6, offset), entry_a.part_word(offset), '1,
-                     "entry staged over APB after a refused TAP commit");
-    end else begin
-      env.apb.read_check(blh_top_regs::table_part(q, 6, offset), entry_a.part_word(offset), '1,
-                         "entry staged over APB after a refused TAP commit");
-    end
+    tap_read_check(blh_top_regs::table_part(q, 6, offset), entry_a.part_word(offset), '1,
+                   "entry staged over APB after a refused TAP commit");
   end
 
   // APB and TAP on different registers, then on the same one
   blh_top_log::info("APB and TAP writes swept against each other");
-  for (int unsigned delay = 0; delay < (FULL_SIZE ? 6 : 0); delay++) begin
+  for (int unsigned delay = 0; delay < 6; delay++) begin
     bit [31:0] tap_value = 32'h0000_0100 | delay;
     bit [31:0] apb_value = 32'h00AB_0000 | delay;
     fork
@@ -388,7 +373,7 @@ task tap_regs();
   end
 
   // Commands from both ports in a sweep both take effect
-  for (int unsigned delay = 0; delay < (FULL_SIZE ? 5 : 1); delay++) begin
+  for (int unsigned delay = 0; delay < 5; delay++) begin
     env.apb.write(blh_top_regs::UPDATE_MASK, (32'h1 << p) | (32'h1 << q));
     fork
       env.tap.write(blh_top_regs::CMD_START, 32'h1 << q);
@@ -411,7 +396,7 @@ task tap_regs();
   env.sm.dones.delete();
 
   // Same register, both ports; the sweep leaves HOLD_LIMIT at its reset value
-  if (FULL_SIZE) apb_tap_same_register();
+  apb_tap_same_register();
 
   // Lock over APB: the TAP cannot write at all, APB keeps tables and EXPECTED_CRC
   blh_top_log::info("lock");
@@ -421,18 +406,16 @@ task tap_regs();
   tap_write_check(blh_top_regs::BUDGET, 32'h55, 1, 32'h77, '1, "BUDGET after a locked TAP write");
   env.apb.write(blh_top_regs::BUDGET, 32'h55, 1);
   env.apb.read_check(blh_top_regs::BUDGET, 32'h77, '1, "BUDGET after a locked APB write");
-  if (FULL_SIZE) begin
-    tap_read_check(blh_top_regs::LOCK, 32'h1, 32'h1, "LOCK over TAP");
-    env.apb.write(blh_top_regs::window(p, blh_top_regs::EXPECTED_CRC), 32'hC0FF_EE11);
-    tap_write_check(blh_top_regs::window(p, blh_top_regs::EXPECTED_CRC), 32'h1234_5678, 1,
-                    32'hC0FF_EE11, '1, "EXPECTED_CRC after a locked TAP write");
-    env.apb.write(blh_top_regs::window(p, blh_top_regs::EXPECTED_CRC), 32'h8765_4321);
-    tap_read_check(blh_top_regs::window(p, blh_top_regs::EXPECTED_CRC), 32'h8765_4321, '1,
-                   "EXPECTED_CRC written over APB while locked");
-    env.tap.write(blh_top_regs::table_part(p, 7, 'h00), 32'h1, 1);
-    env.tap.write(blh_top_regs::IRQ_STATUS, 32'h1F, 1);
-    tap_read_check(blh_top_regs::BUDGET, 32'h77, '1, "BUDGET read over TAP while locked");
-  end
+  tap_read_check(blh_top_regs::LOCK, 32'h1, 32'h1, "LOCK over TAP");
+  env.apb.write(blh_top_regs::window(p, blh_top_regs::EXPECTED_CRC), 32'hC0FF_EE11);
+  tap_write_check(blh_top_regs::window(p, blh_top_regs::EXPECTED_CRC), 32'h1234_5678, 1,
+                  32'hC0FF_EE11, '1, "EXPECTED_CRC after a locked TAP write");
+  env.apb.write(blh_top_regs::window(p, blh_top_regs::EXPECTED_CRC), 32'h8765_4321);
+  tap_read_check(blh_top_regs::window(p, blh_top_regs::EXPECTED_CRC), 32'h8765_4321, '1,
+                 "EXPECTED_CRC written over APB while locked");
+  env.tap.write(blh_top_regs::table_part(p, 7, 'h00), 32'h1, 1);
+  env.tap.write(blh_top_regs::IRQ_STATUS, 32'h1F, 1);
+  tap_read_check(blh_top_regs::BUDGET, 32'h77, '1, "BUDGET read over TAP while locked");
 
   // Only a reset clears the lock
   blh_top_log::info("warm reset clears the lock");
