@@ -301,6 +301,7 @@ class blh_top_tests;
   `include "blh_top_tests_ate.svh"
   `include "blh_top_tests_diag.svh"
   `include "blh_top_tests_random.svh"
+  `include "blh_top_tests_random_phases.svh"
   `include "blh_top_tests_reset.svh"
   `include "blh_top_tests_tap.svh"
   `include "blh_top_tests_cov.svh"

@@ -42,6 +42,7 @@ typedef struct {
   int unsigned interval;
   int unsigned alt_interval;
   bit required;
+  longint unsigned cycle;
 } traffic_report_t;
 
 localparam int unsigned RECORD_OPEN = 0;
@@ -133,7 +134,8 @@ endfunction
 
 function bit traffic_finished();
   foreach (traffic_parts[i]) begin
-    if (traffic_ended[traffic_parts[i]] - traffic_faulted[traffic_parts[i]] < traffic_target_runs)
+    int unsigned p = traffic_parts[i];
+    if (traffic_ended[p] - traffic_faulted[p] < traffic_segment_base[p] + traffic_target_runs)
       return 0;
   end
   return 1;
@@ -288,9 +290,11 @@ task traffic_end(int unsigned p, blh_top_done_t done);
   end
   if (run_end) version = traffic_run[p];
   expected = version.model.outcome(version.expected_crc);
+  if (traffic_phase_end(p, done, run_end, version)) return;
   report.code = done.result;
   report.interval = 0;
   report.required = 1;
+  report.cycle = now;
 
   // A run ended early reports the lowest interval that had failed by then
   report.alt_interval = run_end ? version.model.lowest_fail() : 0;
@@ -356,6 +360,7 @@ task traffic_end(int unsigned p, blh_top_done_t done);
       traffic_faulted[p]++;
     end
   endcase
+  if (traffic_reports_lossy) report.required = 0;
   if (done.result != MODEL_PASS) traffic_reports[p].push_back(report);
   blh_top_log::info($sformatf(
                     "partition %0d: end %0d taken as %s of version %0d, model %0d",
@@ -390,7 +395,10 @@ endtask
 task traffic_check_result(int unsigned p, blh_top_run version, int unsigned result);
   bit [31:0] word;
   int unsigned ends = traffic_done_cycles[p].size();
+  if (traffic_quiet) return;
+  traffic_result_busy++;
   env.apb.read(blh_top_regs::window(p, blh_top_regs::RESULT), word);
+  traffic_result_busy--;
   traffic_apb_reads++;
   if (traffic_done_cycles[p].size() != ends) return;
   foreach (env.sm.dones[i]) if (env.sm.dones[i].partition == p) return;
@@ -408,7 +416,7 @@ task traffic_requests();
     p = traffic_parts[$urandom%traffic_parts.size()];
     source = ($urandom % 3 == 0) ? blh_top_source_e'($urandom % 4) : traffic_cfg[p].source;
     traffic_gate.get(1);
-    if (!traffic_lock[p]) begin
+    if (!traffic_lock[p] && !traffic_timeout_part[p]) begin
       case (source)
         SOURCE_SM: begin
           env.sm.request(p);
@@ -421,7 +429,9 @@ task traffic_requests();
           bit [31:0] mask = 0;
           foreach (traffic_parts[i]) begin
             int unsigned q = traffic_parts[i];
-            if (!traffic_lock[q] && (q == p || $urandom % 4 == 0)) mask[q] = 1'b1;
+            if (!traffic_lock[q] && !traffic_timeout_part[q] && (q == p || $urandom % 4 == 0)) begin
+              mask[q] = 1'b1;
+            end
           end
           env.apb.write(blh_top_regs::KEYON_MASK, mask);
           env.apb.write(blh_top_regs::CMD_KEYON, 32'h1);
@@ -469,7 +479,7 @@ task traffic_aborts();
     // Pend a request and abort it at once, or in the same cycle
     if (target == TARGET_PENDING || target == TARGET_SAME_CYCLE) begin
       traffic_gate.get(1);
-      if (!traffic_lock[p]) begin
+      if (!traffic_lock[p] && !traffic_timeout_part[p]) begin
         traffic_abort_cycles[p].push_back(env.cycle());
         @(negedge env.sm.vif.clk);
         env.sm.vif.test_req[p] = 1'b1;
@@ -492,7 +502,8 @@ task traffic_aborts();
     while (waited < 6000 && !traffic_stop) begin
       bit seen = 0;
       foreach (traffic_parts[i]) begin
-        if (traffic_at_target(traffic_parts[i], target) && !seen && $urandom % 2) begin
+        if (traffic_at_target(traffic_parts[i], target) && !traffic_timeout_part[traffic_parts[i]] &&
+            !seen && $urandom % 2) begin
           p = traffic_parts[i];
           seen = 1;
         end
@@ -501,7 +512,7 @@ task traffic_aborts();
       env.wait_cycles(1);
       waited++;
     end
-    if (!traffic_at_target(p, target)) continue;
+    if (!traffic_at_target(p, target) || traffic_timeout_part[p]) continue;
     bounded = (target == TARGET_SHIFT || target == TARGET_CAPTURE) && env.part_vif.clamp[p] &&
         !env.part_vif.reset_req[p] && !env.part_vif.reset_done[p];
     traffic_abort_hits[int'(target)]++;
@@ -548,6 +559,11 @@ endfunction
 
 // Note a BUDGET write for the checks that depend on it
 task traffic_write_budget(int unsigned value);
+  // Keep a partition under a timeout case from ending for budget instead
+  foreach (traffic_parts[i]) begin
+    int unsigned p = traffic_parts[i];
+    if (traffic_timeout_part[p] && traffic_cost[p] > value) value = traffic_cost[p];
+  end
   env.apb.write(blh_top_regs::BUDGET, value);
   env.scoreboard.budget_write(value);
   if (value < traffic_budget) traffic_decrease_cycles.push_back(env.cycle());
@@ -578,7 +594,7 @@ task traffic_budget_writes();
       2: begin
         foreach (traffic_parts[i]) begin
           int unsigned p = traffic_parts[i];
-          if (env.part_vif.scan_en[p] && traffic_cost[p] > 1) begin
+          if (env.part_vif.scan_en[p] && traffic_cost[p] > 1 && !traffic_timeout_part[p]) begin
             traffic_write_budget(traffic_cost[p] - 1 - $urandom % 2);
             blh_top_log::info($sformatf(
                               "partition %0d: budget %0d below its cost %0d mid-run",
@@ -613,7 +629,7 @@ task traffic_boundary_hold();
   foreach (traffic_parts[i]) begin
     p = traffic_parts[i];
     run = traffic_run[p];
-    if (!traffic_in_run[p] || run == null || run.cfg.intervals < 2) continue;
+    if (!traffic_in_run[p] || run == null || run.cfg.intervals < 2 || traffic_timeout_part[p]) continue;
     if (!env.part_vif.clamp[p] || env.part_vif.reset_req[p]) continue;
     shifts_seen = env.scoreboard.shift_index[p];
     foreach (run.model.shifts[j]) begin
@@ -670,6 +686,7 @@ task traffic_rewrites();
 
     // Repair a partition whose table or configuration is broken first
     foreach (traffic_parts[i]) if (traffic_broken(traffic_parts[i]) && $urandom % 2) p = traffic_parts[i];
+    if (traffic_timeout_part[p]) continue;
 
     // Timer requests come without warning, so only the update mask guards them
     use_mask = ($urandom % 2) || traffic_periodic_mask[p];
@@ -738,8 +755,11 @@ task traffic_status_reads();
     bit [31:0] counted;
     bit [31:0] held;
     env.wait_cycles(30 + $urandom % 60);
+    if (traffic_quiet) continue;
+    traffic_status_busy = 1;
     env.apb.read(blh_top_regs::COUNTED, counted);
     env.apb.read(blh_top_regs::HELD, held);
+    traffic_status_busy = 0;
     traffic_apb_reads += 2;
     if (counted[15:0] > counted[31:16]) begin
       blh_top_log::error($sformatf(
@@ -766,15 +786,24 @@ task traffic_tap_reads();
     bit [31:0] word;
     env.wait_cycles(200 + $urandom % 800);
     if (!traffic_tracking) break;
+    if (traffic_quiet) continue;
+    traffic_tap_busy = 1;
+    if (traffic_tap_reset_due) begin
+      env.tap.reset();
+      traffic_tap_reset_due = 0;
+    end
     env.tap.read(blh_top_regs::COUNTED, word);
     traffic_tap_count++;
     if (word[15:0] > word[31:16]) begin
       blh_top_log::error($sformatf(
                          "COUNTED over TAP %0d above the enforced budget %0d", word[15:0], word[31:16]));
     end
-    env.tap.read(blh_top_regs::ID, word);
-    traffic_tap_count++;
-    blh_top_log::check("ID over TAP", word, 32'h424C_0100);
+    if (!traffic_quiet) begin
+      env.tap.read(blh_top_regs::ID, word);
+      traffic_tap_count++;
+      blh_top_log::check("ID over TAP", word, 32'h424C_0100);
+    end
+    traffic_tap_busy = 0;
   end
   env.tap.stop();
 endtask
@@ -919,6 +948,7 @@ task random_traffic();
   int unsigned settle;
   int unsigned seed = 1;
   longint unsigned start;
+  int unsigned resets[$];
 
   // Seed the draws from the run's seed, which alone does not reach $urandom here
   void'($value$plusargs("verilator+seed+%d", seed));
@@ -932,9 +962,9 @@ task random_traffic();
     traffic_member[p] = 1;
   end
   if (env.part_vif.sample_select) blh_top_log::info("partition 0 holds the sample core and stays in mission mode");
-  traffic_target_runs = (PARTS > 4) ? 2 : 10;
+  traffic_target_runs = 1;
   traffic_pace = (PARTS > 4) ? 3 : 1;
-  traffic_cycle_limit = (PARTS > 4) ? 80_000 : 400_000;
+  traffic_cycle_limit = (PARTS > 4) ? 60_000 : 400_000;
   watchdog_cycles = traffic_cycle_limit + 200_000;
   env.apb.strict_waits = 0;
 
@@ -968,13 +998,11 @@ task random_traffic();
   traffic_budget = 'hFFFF;
   env.scoreboard.budget_settle = settle;
 
-  env.apb.write(blh_top_regs::HOLD_LIMIT, 32'(traffic_hold_limit));
-  env.apb.write(blh_top_regs::LOG_STALL_LIMIT, 32'hFFFF);
-  env.apb.write(blh_top_regs::IRQ_ENABLE, 32'h1F);
-  traffic_write_budget(traffic_random_budget());
+  traffic_timer_period = 4000 + $urandom % 4000;
+  traffic_quiesce_timeout = 200 + $urandom % 400;
+  traffic_reset_timeout = 300 + $urandom % 500;
+  traffic_program_globals();
   env.scoreboard.budget_check = 1;
-  env.apb.write(blh_top_regs::PERIODIC_MASK, traffic_periodic_mask);
-  env.apb.write(blh_top_regs::TIMER_PERIOD, 4000 + $urandom % 4000);
   blh_top_log::info($sformatf(
                     "random traffic on partitions %p: costs sum %0d, budget %0d, hold limit %0d, periodic mask %h",
                     traffic_parts,
@@ -984,9 +1012,8 @@ task random_traffic();
                     traffic_periodic_mask
                     ));
 
-  // Run every driver until each partition has ended enough runs
+  // Run the drivers in four segments, with one reset of each kind between them
   traffic_tracking = 1;
-  traffic_stop = 0;
   start = env.cycle();
   foreach (traffic_parts[i]) begin
     automatic int unsigned p = traffic_parts[i];
@@ -998,21 +1025,14 @@ task random_traffic();
     traffic_status_reads();
     traffic_tap_reads();
     traffic_activity();
+    traffic_follow_ports();
   join_none
-  fork
-    traffic_requests();
-    traffic_aborts();
-    traffic_budget_writes();
-    traffic_rewrites();
-    traffic_fault_ready();
-    begin
-      while (!traffic_finished() && env.cycle() - start < traffic_cycle_limit) begin
-        env.wait_cycles(500);
-        traffic_drain_log();
-      end
-      traffic_stop = 1;
-    end
-  join
+  resets = '{TRAFFIC_RESET_WARM, TRAFFIC_RESET_POR, TRAFFIC_RESET_TAP};
+  resets.shuffle();
+  for (int unsigned segment = 0; segment < 4; segment++) begin
+    traffic_segment(segment);
+    if (segment < 3) traffic_reset_phase(resets[segment]);
+  end
 
   // Let everything drain with the timer off and the budget open
   blh_top_log::info("drivers stopped, draining");
@@ -1073,5 +1093,6 @@ task random_traffic();
            env.scoreboard.peak_activity, env.scoreboard.budget_errors, traffic_log_records,
            word[31:16]);
   $display("  APB status reads %0d, TAP reads %0d", traffic_apb_reads, traffic_tap_count);
+  traffic_phase_summary();
   env.apb.strict_waits = 1;
 endtask

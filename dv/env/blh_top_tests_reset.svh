@@ -392,10 +392,13 @@ task watch_freeze();
   freeze_watch_done = 1;
 endtask
 
-// Assert rst_n at this falling edge and start the checks
-task warm_assert();
-  env.sm.dones.delete();
-  env.sm.reports.delete();
+// Assert rst_n at this falling edge and start the checks; the random
+// regression keeps the run ends and reports taken so far
+task warm_assert(bit keep_events = 0);
+  if (!keep_events) begin
+    env.sm.dones.delete();
+    env.sm.reports.delete();
+  end
   for (int unsigned p = 0; p < PARTS; p++) begin
     if (expect_recover[p] || expect_faulted[p]) begin
       env.scoreboard.note_abort(p);
