@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was shown with a concrete
 failing case. The table gives the fix now in the design and the test or run
 that covers it. A second review of the plan added the cases R-01 to R-04,
-and the review of the pipelined scan enable added DR-13 and DR-14.
+the review of the pipelined scan enable added DR-13 and DR-14, and the review
+of the physical implementation added DR-16.
 
 .. list-table::
    :header-rows: 1
@@ -57,7 +58,7 @@ and the review of the pipelined scan enable added DR-13 and DR-14.
      - Every partition-facing output sits in the ``por_n`` guard. A warm
        reset freezes it and forces ``cg_en`` off for an out-of-service
        partition. Recovery resumes the handshakes from the frozen state.
-     - ``warm_reset_states`` in ``make test-slice`` (every sequencer state and handshake phase) and the warm-reset sweep of ``make test-part-seq``. At the top level in both builds, ``reset_warm`` asserts ``rst_n`` with partitions in the capture window, mid-shift, the quiesce wait, recovery, a diagnosis rerun and the ``reset_done`` fall, while APB and TAP are busy. ``reset_warm_short``, ``reset_warm_snapshot``, ``reset_por`` and ``reset_trst`` cover a one-cycle ``rst_n``, ``rst_n`` during a snapshot, and each other reset alone.
+     - ``warm_reset_states`` in ``make test-slice`` (every sequencer state and handshake phase) and the warm-reset sweep of ``make test-part-seq``. At the top level in both builds, ``reset_warm`` asserts ``rst_n`` with partitions in the capture window, mid-shift, the quiesce wait, recovery, a diagnosis rerun and the ``reset_done`` fall, while APB and TAP are busy. ``reset_warm_short``, ``reset_warm_snapshot``, ``reset_por`` and ``reset_trst`` cover a one-cycle ``rst_n``, ``rst_n`` during a snapshot, and each other reset alone. ``random_traffic`` (both builds, four seeds) asserts ``rst_n``, ``por_n`` and ``trst_n`` once each, alone, at a random moment of its traffic, reads over APB and TAP in the first cycle after each release, and follows every partition out of service to its RECOVERED end and report.
    * - DR-06
      - A reset-done timeout left a partition faulted, and a warm reset erased
        that. Recovery waited for ever, nothing reported it, and a new run was
@@ -66,7 +67,7 @@ and the review of the pipelined scan enable added DR-13 and DR-14.
      - The faulted flag and code sit in the guard, recovery has the
        reset-done timeout, and the scheduler admits no run to a guarded,
        recovering or faulted slice. Recovery ends with a fault report.
-     - Faulted partitions across a warm reset, recovery timeouts and recover commands in ``make test-part-seq``. Admission to a recovering or faulted slice is checked in ``make test-sched``. The top-level test ``reset_warm_faulted`` in both builds holds ``reset_done`` low until the reset timeout, asserts ``rst_n``, then requests the partition from the safety manager and checks that it stays faulted and is not admitted until ``CMD_RECOVER``.
+     - Faulted partitions across a warm reset, recovery timeouts and recover commands in ``make test-part-seq``. Admission to a recovering or faulted slice is checked in ``make test-sched``. The top-level test ``reset_warm_faulted`` in both builds holds ``reset_done`` low until the reset timeout, asserts ``rst_n``, then requests the partition from the safety manager and checks that it stays faulted and is not admitted until ``CMD_RECOVER``. ``random_traffic`` withholds ``reset_done`` from a partition in mid-traffic, checks that it is held faulted, recovers it with ``CMD_RECOVER`` and runs it again.
    * - DR-07
      - Every ATE run hung at the final flush, which waited for input data,
        and the last unload had no mask.
@@ -101,7 +102,7 @@ and the review of the pipelined scan enable added DR-13 and DR-14.
      - Medium-low
      - Each master has its own staging register tagged with the entry
        address. A mismatched commit is refused.
-     - Interleaved and same-cycle part writes from both masters and a refused mismatched commit in ``make test-access``.
+     - Interleaved and same-cycle part writes from both masters and a refused mismatched commit in ``make test-access``. At the top level ``tap_regs`` sweeps the APB part writes against the TAP's in both builds.
    * - DR-12
      - The abort bound was stated for every out-of-service state, but after
        ``reset_req`` fell it could not be raised again until the partition
@@ -143,7 +144,7 @@ and the review of the pipelined scan enable added DR-13 and DR-14.
      - Every wait of the sequencer has a timeout, including the wait for an
        acknowledge to be low before a request rises. Expiry reports a fault,
        releases the cost and keeps an out-of-service partition clamped.
-     - Every row of the timeout table in ``make test-part-seq`` and ``timeouts`` in ``make test-slice``.
+     - Every row of the timeout table in ``make test-part-seq`` and ``timeouts`` in ``make test-slice``. ``random_traffic`` in ``make test-top`` (both builds, four seeds) withholds ``quiesce_ack`` and ``reset_done`` from one partition at a time under traffic and checks the skip, the faulted hold, the recovery and the run after each.
    * - DR-13
      - Depth 3, a partition in mid-shift. ``rst_n`` clears the run registers,
        so recovery reads a depth of 0, drops ``scan_en`` and raises
@@ -168,3 +169,28 @@ and the review of the pipelined scan enable added DR-13 and DR-14.
      - Slice test ``depth_por`` and top-level test ``depth_por``, which check
        the scan cells in every cycle of ``por_n`` and run again at depth 3
        afterwards.
+   * - DR-16
+     - Boundary flops add two cycles to every round trip. After ``rst_n``, a
+       safety-manager request in the first cycle after the release reaches a
+       recovering partition whose status stages reset to idle, so it is
+       admitted and its snapshot lands during the recovery. A budget lowered,
+       raised and lowered again within one round trip reads a stale stopped
+       flag and admits a run while a held one still shifts.
+     - High
+     - One round-trip constant, ``FABRIC_ROUND_TRIP`` in ``blh_pkg``, from
+       which the phase lead, the settle windows, the credits and the skid
+       depths are derived. Guarded and recovering reset to their safe value
+       in every fabric and boundary stage.
+     - ``dr16_recover_admit`` and ``dr16_budget_spacing`` in
+       ``make test-top``, both builds. The first requests a partition in mid-recovery
+       from the safety manager in the first cycle after ``rst_n`` rises, for
+       one cycle and held over two round trips, and for one cycle at points up
+       to a round trip after the internal reset lifts. It reads ``STATUS`` and
+       ``RUNNING`` back to back with exact wait states during the recovery, so
+       an admission or a snapshot shows, holds the recovery's report back, and
+       then checks the run against the model. The second lowers, raises and
+       lowers the budget with the writes one to two round trips apart, from a
+       settled hold and as one chain, with a request arriving with the last
+       write. It checks the shift activity at the partition ports against the
+       budget every cycle, and that every ``COUNTED`` read includes each run
+       that kept shifting across it.
