@@ -259,7 +259,6 @@ bit spacing_reader_idle;
 int unsigned spacing_parts[$];
 longint unsigned spacing_pulses[PARTS][$];
 spacing_read_t spacing_reads[$];
-longint unsigned spacing_raise_cycles[$];
 int unsigned spacing_budget_values[$];
 int unsigned spacing_reads_checked;
 int unsigned spacing_reads_binding;
@@ -299,14 +298,6 @@ function bit spacing_continuous(int unsigned p, longint unsigned first, longint 
     if (pulse - previous != period) return 0;
     if (pulse >= last) return 1;
     previous = pulse;
-  end
-  return 0;
-endfunction
-
-// Return 1 if a budget increase was written between two cycles
-function bit spacing_raised(longint unsigned from, longint unsigned to);
-  foreach (spacing_raise_cycles[i]) begin
-    if (spacing_raise_cycles[i] >= from && spacing_raise_cycles[i] <= to) return 1;
   end
   return 0;
 endfunction
@@ -376,12 +367,10 @@ endtask
 task spacing_write(int unsigned value, output longint unsigned done_cycle);
   bit [31:0] unused;
   bit error;
-  int unsigned last = spacing_budget_values[$];
   env.scoreboard.budget_write(value);
   spacing_budget_values.push_back(value);
   env.apb.transfer(1, blh_top_regs::BUDGET, value, 4'hF, unused, error, 0, 1);
   done_cycle = env.cycle() - 1;
-  if (value > last) spacing_raise_cycles.push_back(done_cycle);
   if (error) spacing_error($sformatf("BUDGET write %0d refused", value));
 endtask
 

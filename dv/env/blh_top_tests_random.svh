@@ -788,10 +788,6 @@ task traffic_tap_reads();
     if (!traffic_tracking) break;
     if (traffic_quiet) continue;
     traffic_tap_busy = 1;
-    if (traffic_tap_reset_due) begin
-      env.tap.reset();
-      traffic_tap_reset_due = 0;
-    end
     env.tap.read(blh_top_regs::COUNTED, word);
     traffic_tap_count++;
     if (word[15:0] > word[31:16]) begin

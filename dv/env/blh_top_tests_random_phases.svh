@@ -16,7 +16,6 @@ bit traffic_quiet;
 bit traffic_status_busy;
 bit traffic_tap_busy;
 int unsigned traffic_result_busy;
-bit traffic_tap_reset_due;
 
 // Timeout cases: the partition, the end it may take next, and a recovery due
 bit traffic_timeout_part[PARTS];
