@@ -421,6 +421,17 @@ task traffic_reprogram();
   traffic_program_globals();
 endtask
 
+// Turn the clock gate's window check of some partitions on or off
+function void traffic_window_checks(bit [PARTS-1:0] parts, bit on);
+  for (int unsigned p = 0; p < PARTS; p++) begin
+    if (parts[p]) begin
+      blh_tb_part_knobs_t knobs = env.part_vif.knobs[p];
+      knobs.cg_check_off = !on;
+      env.part_vif.knobs[p] = knobs;
+    end
+  end
+endfunction
+
 // rst_n or por_n alone in mid-traffic, with an access in the first cycle after it
 task traffic_core_reset(bit por);
   bit [31:0] part_mask = 0;
@@ -493,6 +504,11 @@ task traffic_core_reset(bit por);
     expect_recover = recover;
     expect_faulted = '0;
     expect_scan_state = recover;
+
+    // The freeze forces cg_en of a partition out of service to 0 at once,
+    // which can end an open 1:2 or 1:4 window early, so the clock gate's
+    // window check rests until the unfreeze. The freeze checks hold cg_en at 0.
+    traffic_window_checks(recover, 0);
     warm_assert(1);
     env.wait_cycles(low_cycles);
     warm_release();
@@ -505,6 +521,7 @@ task traffic_core_reset(bit por);
       end
     join
     wait (freeze_watch_done);
+    traffic_window_checks(recover, 1);
     traffic_reports_lossy = 0;
     env.apb.read_check(REG_RERUN_LIMIT, error ? 32'hFF_FFFF : value, '1,
                        "RERUN_LIMIT after a TAP write on the first tck after rst_n");
