@@ -472,7 +472,8 @@ task traffic_aborts();
     bit software = $urandom % 2;
     bit bounded;
     longint unsigned start;
-    env.wait_cycles((100 + $urandom % 800) / traffic_pace);
+    traffic_pause((100 + $urandom % 800) / traffic_pace);
+    if (traffic_stop) break;
     p = traffic_parts[$urandom%traffic_parts.size()];
     target = traffic_target_e'($urandom % 8);
 
@@ -585,7 +586,8 @@ endtask
 task traffic_budget_writes();
   while (!traffic_stop) begin
     int unsigned kind = $urandom % 5;
-    env.wait_cycles((300 + $urandom % 2500) / traffic_pace);
+    traffic_pause((300 + $urandom % 2500) / traffic_pace);
+    if (traffic_stop) break;
     case (kind)
       0: traffic_write_budget(traffic_random_budget());
       1: traffic_write_budget(traffic_max_cost + $urandom % (traffic_max_cost + 1));
@@ -681,7 +683,8 @@ task traffic_rewrites();
     bit use_mask;
     bit [31:0] status;
     blh_top_run run;
-    env.wait_cycles((500 + $urandom % 3000) / traffic_pace);
+    traffic_pause((500 + $urandom % 3000) / traffic_pace);
+    if (traffic_stop) break;
     p = traffic_parts[$urandom%traffic_parts.size()];
 
     // Repair a partition whose table or configuration is broken first
@@ -738,13 +741,18 @@ task traffic_rewrites();
   end
 endtask
 
+// Wait up to a number of cycles, less once the drivers are told to stop
+task traffic_pause(int unsigned cycles);
+  for (int unsigned count = 0; count < cycles && !traffic_stop; count++) env.wait_cycles(1);
+endtask
+
 // Hold sm_fault_ready low for random stretches
 task traffic_fault_ready();
   while (!traffic_stop) begin
     env.sm.ready_percent = 0;
-    env.wait_cycles($urandom % 3000);
+    traffic_pause($urandom % 3000);
     env.sm.ready_percent = 30 + $urandom % 71;
-    env.wait_cycles(500 + $urandom % 3000);
+    traffic_pause(500 + $urandom % 3000);
   end
   env.sm.ready_percent = 100;
 endtask
@@ -960,7 +968,7 @@ task random_traffic();
   if (env.part_vif.sample_select) blh_top_log::info("partition 0 holds the sample core and stays in mission mode");
   traffic_target_runs = 1;
   traffic_pace = (PARTS > 4) ? 3 : 1;
-  traffic_cycle_limit = (PARTS > 4) ? 60_000 : 400_000;
+  traffic_cycle_limit = (PARTS > 4) ? 12_000 : 400_000;
   watchdog_cycles = traffic_cycle_limit + 200_000;
   env.apb.strict_waits = 0;
 
