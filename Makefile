@@ -55,8 +55,9 @@ COVERAGE_SOURCES = $(if $(filter 1,$(COVERAGE)),dv/coverage/blh_cov_pkg.sv dv/co
 COVERAGE_TOP_SOURCES = $(if $(filter 1,$(COVERAGE)),dv/coverage/blh_top_cov.sv)
 coverage_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(1))
 
-# Mutant rows run against the tests of units whose own tests pass
-MUTANT_TESTS ?= test-access-small,test-diag-small,test-fabric-small,test-part-seq-small,test-sched-small,test-slice SLICE_BUILDS=small
+# Mutant rows run at once, each building with two jobs
+MUTANT_JOBS ?= 4
+MUTANT_OUT ?= $(BUILD_DIR)/mutants
 
 
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
@@ -100,16 +101,16 @@ $(ELAB): elab-%:
 	  || { tail -n 25 $(BUILD_DIR)/elab/$*/yosys.log; exit 1; }
 	@echo "=== elab $* build: clean, report in $(BUILD_DIR)/elab/$*/stat.txt"
 
-# Run the mutant table for the units whose own tests pass
+# Run every row of the mutant table against its test or proof
 mutants:
-	COVERAGE=0 python3 scripts/mutants.py run --tests "$(MUTANT_TESTS)" --known "$(KNOWN_SURVIVORS)"
+	COVERAGE=0 python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) --known "$(KNOWN_SURVIVORS)" --work $(MUTANT_OUT)
 
 # Run only the rows proved equivalent with eqy
 MUTANT_PROOF_OUT ?= $(BUILD_DIR)/mutant-proofs
 
 .PHONY: mutant-proofs
 mutant-proofs:
-	python3 scripts/mutants.py run --jobs 2 --work $(MUTANT_PROOF_OUT)
+	python3 scripts/mutants.py run --proofs --jobs 2 --work $(MUTANT_PROOF_OUT)
 
 # Synthesize each build with the OpenROAD flow, stopping after synthesis
 synth: $(SYNTH)
