@@ -2016,6 +2016,49 @@ package access_tb_pkg;
       apb_read_checked(A_HOLD_LIMIT, "first TAP write after the warm reset");
     endtask
 
+    // An update on the second tck edge after the unfreeze still sees the core in reset
+    task automatic test_tap_unfreeze_edges();
+      bit [49:0] shift_value;
+      bit [63:0] shifted;
+      bit [3:0] captured;
+      bit unused_tdo;
+      $display("[access] TAP update on the second tck edge after the guard unfreezes");
+      tap.ir_scan(4'b1000, captured);
+
+      // Freeze and reset the core, then shift a write and park in Exit1-DR
+      vif.guard_freeze = 1;
+      repeat (2) @(negedge vif.clk);
+      vif.rst_n = 0;
+      model.warm_reset();
+      shift_value = {32'h1357_9BDF, A_HOLD_LIMIT, 2'd2};
+      tap.clock(1, 0, unused_tdo);
+      tap.clock(0, 0, unused_tdo);
+      tap.clock(0, 0, unused_tdo);
+      for (int index = 0; index < 50; index++) begin
+        tap.clock(index == 49, shift_value[index], unused_tdo);
+      end
+
+      // Release and unfreeze with tck stopped
+      repeat (20) @(negedge vif.clk);
+      vif.rst_n = 1;
+      repeat (4) @(negedge vif.clk);
+      vif.guard_freeze = 0;
+      repeat (4) @(negedge vif.clk);
+
+      // Edge 1 enters Update-DR, edge 2 sends the write
+      tap.clock(1, 0, unused_tdo);
+      tap.clock(0, 0, unused_tdo);
+      tap.idle(4);
+      tap.dr_scan(64'h0, 50, shifted);
+      $display("[access] status of the write sent on the second edge: %b", shifted[3:0]);
+      check(shifted[3:0] == 4'b0111, $sformatf(
+            "TAP write on the second tck edge after the unfreeze: status %b, expected refused with core in reset",
+            shifted[3:0]));
+      apb_read_checked(A_HOLD_LIMIT, "TAP write on the second tck edge after the unfreeze");
+      tap_write_checked(A_HOLD_LIMIT, 32'h2468_ACE0, "next TAP write after the unfreeze");
+      apb_read_checked(A_HOLD_LIMIT, "next TAP write after the unfreeze");
+    endtask
+
     // por_n alone puts the TAP in Test-Logic-Reset, tck stopped
     task automatic test_tap_por();
       bit [63:0] shifted;
@@ -2318,6 +2361,7 @@ package access_tb_pkg;
       test_warm_reset();
       test_tap_reset();
       test_tap_warm_reset_edge();
+      test_tap_unfreeze_edges();
       test_tap_por();
       test_tap_warm_reset_sweep(48);
       test_random_apb(500);
