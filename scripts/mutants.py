@@ -81,7 +81,7 @@ BINARIES = [
     ("test-diag-", "build/sched/diag/small/Vblh_diag_tb"),
     ("test-fabric-", "build/fabric/small/obj/sim"),
     ("test-part-seq-", "build/part_seq/small/obj/sim"),
-    ("test-slice-units-", "build/slice_units/small/*/obj/sim"),
+    ("test-slice-units-", "build/slice_units/*/*/obj/sim"),
     ("test-slice ", "build/slice/small/obj/sim"),
     ("test-common", "build/tests/small/*/obj/sim"),
     ("test-top", "build/top/small/obj/sim"),
@@ -361,7 +361,10 @@ def op_taps(text, ctx):
 
 
 def op_field(text, ctx):
+    assignment = re.search(r"(?<![=!<>])(<=|=)(?!=)", text)
     for match in re.finditer(r"(?<=[\w\]\)])\.([A-Za-z_]\w*)\b(?!\s*\()", text):
+        if assignment and match.start() < assignment.start():
+            continue
         chain = expression_chain(text, match.start())
         kind = ctx["types"].get(chain[0]) if chain else None
         for field in (chain or [])[1:]:
@@ -516,6 +519,8 @@ def judge(path, text, ctx, kind_counts, capped=True):
         return None, "simulation-only check"
     if re.search(r"\bfor \(", text):
         return None, "loop bound, which synthesizes to the same logic"
+    if re.search(r"\bunused\w*\s*=", text):
+        return None, "lint sink for unused inputs, which drives no logic"
     if (path, stripped) in PASSED_OVER:
         return None, PASSED_OVER[(path, stripped)]
     found = []
@@ -724,7 +729,8 @@ def run_one(row, work, timeout):
         # that a hang is reported as a time-out and never counted as a kill.
         limit = str(timeout + 120)
         command = ["make", "-C", copy, "COVERAGE=0", "TOP_PARALLEL=1", "TOP_OPT_FAST=-O0",
-                   f"SLICE_TIMEOUT={limit}", f"TOP_TIMEOUT={limit}", f"TEST_TIMEOUT={limit}"] + test.split()
+                   f"SLICE_TIMEOUT={limit}", f"TOP_TIMEOUT={limit}", f"TEST_TIMEOUT={limit}"] + \
+            re.findall(r"\w+=(?:[\w-]+(?: (?![\w-]+=)[\w-]+)*)|\S+", test)
     print(f"{ident}: running {' '.join(command if proof else command[3:])}{moved}", flush=True)
     start = time.time()
     log = os.path.join(work, f"{ident}.log")
@@ -763,10 +769,21 @@ def run(jobs, known, only, work, timeout):
         return 1
     os.makedirs(work, exist_ok=True)
 
-    # Run each test once unmutated, because a kill means nothing if the test fails anyway
-    tests = sorted({row["test"] for row in rows if not row["test"].startswith("eqy ")})
-    bases = [{"id": "base-" + re.sub(r"\W+", "-", test), "file": "", "old": "", "new": "",
-              "line": "0", "test": test} for test in tests]
+    # Run each test once unmutated, because a kill means nothing if the test
+    # fails anyway. Tests of one testbench share a build and run together.
+    groups = {}
+    for test in sorted({row["test"] for row in rows if not row["test"].startswith("eqy ")}):
+        match = re.match(r"(.*\b(TOP_TEST|SLICE_TEST|COMMON_TESTS))=(\S+)$", test)
+        key, name = (match.group(1), match.group(3)) if match else (test, "")
+        groups.setdefault(key, []).append((test, name))
+    bases, base_of = [], {}
+    for key, members in groups.items():
+        names = " ".join(name for _, name in members if name)
+        test = f"{key}={names}" if names else key
+        ident = "base-" + re.sub(r"\W+", "-", key).strip("-")
+        bases.append({"id": ident, "file": "", "old": "", "new": "", "line": "0", "test": test})
+        for member, _ in members:
+            base_of[member] = ident
 
     # Start the longest tests first
     weight = lambda row: (0 if row["test"].startswith("test-top") else
@@ -788,8 +805,7 @@ def run(jobs, known, only, work, timeout):
             (item for item in results if not item[0].startswith("base-")),
             key=lambda item: int(item[0][1:])):
         row = next(row for row in rows if row["id"] == ident)
-        base = "base-" + re.sub(r"\W+", "-", row["test"])
-        if verdict == "killed" and verdicts.get(base) != "passes":
+        if verdict == "killed" and verdicts.get(base_of.get(row["test"])) != "passes":
             verdict = "NOT JUDGED (test fails unmutated)"
         if verdict == "SURVIVED" and ident in known:
             verdict = "survived (known issue)"
