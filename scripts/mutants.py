@@ -728,10 +728,13 @@ def run_one(row, work, timeout):
         # The make targets' own wall-clock limits sit above the script's, so
         # that a hang is reported as a time-out and never counted as a kill.
         limit = str(timeout + 120)
-        command = ["make", "-C", copy, "COVERAGE=0", "TOP_PARALLEL=1", "TOP_OPT_FAST=-O0",
+        # Keep the simulator that a pattern rule builds, which make would
+        # otherwise delete as an intermediate file, so that its presence
+        # tells a build error from a kill.
+        command = ["make", "-C", copy, "--eval=.SECONDARY:", "COVERAGE=0", "TOP_PARALLEL=1", "TOP_OPT_FAST=-O0",
                    f"SLICE_TIMEOUT={limit}", f"TOP_TIMEOUT={limit}", f"TEST_TIMEOUT={limit}"] + \
             re.findall(r"\w+=(?:[\w-]+(?: (?![\w-]+=)[\w-]+)*)|\S+", test)
-    print(f"{ident}: running {' '.join(command if proof else command[3:])}{moved}", flush=True)
+    print(f"{ident}: running {' '.join(command if proof else command[4:])}{moved}", flush=True)
     start = time.time()
     log = os.path.join(work, f"{ident}.log")
     try:

@@ -771,6 +771,7 @@ package access_tb_pkg;
     longint seen_rsp_cycle[$];
     blh_table_rsp_t seen_table_rsp[$];
     longint seen_table_rsp_cycle[$];
+    int table_requests_open;
     int same_cycle_grants;
     longint last_tap_grant_cycle;
 
@@ -800,6 +801,21 @@ package access_tb_pkg;
         if (vif.probe_apb_grant && vif.probe_tap_grant) same_cycle_grants++;
         if (vif.probe_tap_grant) last_tap_grant_cycle = cycle;
         cycle++;
+
+        // Match every table reply to an accepted request, and drop what a reset cleared
+        if (!vif.rst_n || !vif.por_n) begin
+          table_requests_open = 0;
+        end else begin
+          if (vif.access_fabric_table_rsp.valid) begin
+            check(table_requests_open > 0, $sformatf(
+                  "table reply for %0d.%0d without an accepted request",
+                  vif.access_fabric_table_rsp.partition, vif.access_fabric_table_rsp.entry));
+            if (table_requests_open > 0) table_requests_open--;
+          end
+          if (vif.fabric_access_table_req.valid && vif.access_fabric_table_ready) begin
+            table_requests_open++;
+          end
+        end
       end
     endtask
 
@@ -827,6 +843,7 @@ package access_tb_pkg;
           seen_table_rsp.push_back(vif.access_fabric_table_rsp);
           seen_table_rsp_cycle.push_back(cycle);
         end
+
       end
     endtask
 
@@ -2016,6 +2033,19 @@ package access_tb_pkg;
       apb_read_checked(A_HOLD_LIMIT, "first TAP write after the warm reset");
     endtask
 
+    // A commit right after a warm reset finds nothing staged, whichever entry it names
+    task automatic test_commit_after_reset();
+      bit [3:0] captured;
+      $display("[access] table commits with nothing staged after a warm reset");
+      warm_reset(8);
+      apb_write_checked(a_table(0, 0, 4), 32'h0000_0001, 4'hF, "APB commit of entry 0.0 after reset");
+      apb_write_checked(a_table(NUM_PARTITIONS - 1, MAX_INTERVALS - 1, 4), 32'h0000_0001, 4'hF,
+                        "APB commit of the last entry after reset");
+      tap.ir_scan(4'b1000, captured);
+      tap_write_checked(a_table(0, 0, 4), 32'h0000_0001, "TAP commit of entry 0.0 after reset");
+      apb_read_checked(a_table(0, 0, 4), "entry 0.0 after refused commits");
+    endtask
+
     // An update on the second tck edge after the unfreeze still sees the core in reset
     task automatic test_tap_unfreeze_edges();
       bit [49:0] shift_value;
@@ -2359,6 +2389,7 @@ package access_tb_pkg;
       test_prefetch_interleave();
       test_mixed(16);
       test_warm_reset();
+      test_commit_after_reset();
       test_tap_reset();
       test_tap_warm_reset_edge();
       test_tap_unfreeze_edges();
