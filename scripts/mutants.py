@@ -7,6 +7,7 @@ import glob
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -737,14 +738,16 @@ def run_one(row, work, timeout):
     print(f"{ident}: running {' '.join(command if proof else command[4:])}{moved}", flush=True)
     start = time.time()
     log = os.path.join(work, f"{ident}.log")
+    process = subprocess.Popen(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                               text=True, env=dict(os.environ, TMPDIR="/tmp"),
+                               start_new_session=True)
     try:
-        result = subprocess.run(command, cwd=copy, capture_output=True, text=True,
-                                env=dict(os.environ, TMPDIR="/tmp"), timeout=timeout,
-                                start_new_session=True)
-        output, status = result.stdout + result.stderr, result.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = (expired.stdout or b"").decode(errors="replace") if isinstance(expired.stdout, bytes) \
-            else (expired.stdout or "")
+        output, _ = process.communicate(timeout=timeout * 2 if proof else timeout)
+        status = process.returncode
+    except subprocess.TimeoutExpired:
+        # Stop the whole run, simulator included, not only make
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
         status = None
     seconds = time.time() - start
     with open(log, "w") as handle:
@@ -789,8 +792,9 @@ def run(jobs, known, only, work, timeout):
             base_of[member] = ident
 
     # Start the longest tests first
-    weight = lambda row: (0 if row["test"].startswith("test-top") else
-                          1 if row["test"].startswith("test-slice ") else 2)
+    weight = lambda row: (0 if row["test"].startswith("eqy ") else
+                          1 if row["test"].startswith("test-top") else
+                          2 if row["test"].startswith("test-slice ") else 3)
     queue = sorted(bases + rows, key=weight)
     print(f"running {len(rows)} mutants and {len(bases)} unmutated tests, {jobs} at a time",
           flush=True)
@@ -838,7 +842,8 @@ def main():
                          help="comma-separated rows that survive today, each a listed known issue")
     run_cmd.add_argument("--only", default="", help="comma-separated rows to run, all if empty")
     run_cmd.add_argument("--proofs", action="store_true", help="run only the eqy rows")
-    run_cmd.add_argument("--timeout", type=int, default=900, help="wall-clock limit per row, seconds")
+    run_cmd.add_argument("--timeout", type=int, default=420,
+                         help="wall-clock limit per test row in seconds, twice that per proof")
     run_cmd.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"),
                          help="folder for the mutated copies and logs")
     args = parser.parse_args()
