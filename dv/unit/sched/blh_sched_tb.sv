@@ -130,6 +130,8 @@ module blh_sched_tb;
     test.dr16_budget();
     test.default_config();
     test.repriced_end();
+    test.default_config();
+    test.abort_behind_busy_end();
 
     failures = test.errors + test.scoreboard.errors + test.access.errors + test.diag.errors;
     for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin

@@ -733,6 +733,41 @@ class sched_test;
       drain($sformatf("repriced end, offset %0d", offset));
     end
     knobs.stop_delay_max = 8;
+  // Aborts that wait behind a busy end slot keep no request that never came
+  task abort_behind_busy_end();
+    int unsigned cancels[P];
+    int unsigned admissions[P];
+    $display("[%0d] aborts of pending requests while the end slots are busy", scoreboard.cycle);
+    vif.cfg.budget <= '1;
+    vif.cfg.update_mask <= '1;
+    cycles(2);
+    for (int unsigned p = 0; p < P; p++) begin
+      cancels[p] = scoreboard.cancels[p];
+      admissions[p] = scoreboard.admissions[p];
+    end
+
+    // Fill every end slot with a cancel, then cancel new requests behind them
+    sw_start('1);
+    cycles(4);
+    sw_abort('1);
+    sw_start('1);
+    sw_abort('1);
+    cycles(40);
+    expect_true(vif.status.pending == '0, "abort behind a busy end slot: nothing left pending");
+    for (int unsigned p = 0; p < P; p++) begin
+      expect_true(scoreboard.cancels[p] == cancels[p] + 2, $sformatf(
+                  "abort behind a busy end slot: partition %0d cancelled %0d times, expected 2",
+                  p, scoreboard.cancels[p] - cancels[p]));
+    end
+
+    // Nothing is admitted once the partitions are no longer passed over
+    vif.cfg.update_mask <= '0;
+    cycles(60);
+    for (int unsigned p = 0; p < P; p++) begin
+      expect_true(scoreboard.admissions[p] == admissions[p], $sformatf(
+                  "abort behind a busy end slot: partition %0d admitted without a request", p));
+    end
+    drain("abort behind a busy end slot");
   endtask
 
 endclass
