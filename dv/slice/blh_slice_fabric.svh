@@ -50,6 +50,8 @@ class blh_slice_fabric;
   longint done_cycles[$];
   int unsigned prefetch_count;
   int unsigned record_dropped_cycles;
+  int unsigned recovering_cycles;
+  int unsigned faulted_cycles;
   int unsigned ate_words_sent;
   bit ate_was_active;
   int unsigned ate_base_seen;
@@ -107,6 +109,8 @@ class blh_slice_fabric;
     done_cycles.delete();
     prefetch_count = 0;
     record_dropped_cycles = 0;
+    recovering_cycles = 0;
+    faulted_cycles = 0;
     ate_words_sent = 0;
     ate_was_active = 0;
   endfunction
@@ -181,6 +185,8 @@ class blh_slice_fabric;
       done_cycles.push_back(now);
     end
     if (up.status.record_dropped) record_dropped_cycles++;
+    if (up.status.recovering) recovering_cycles++;
+    if (up.status.faulted) faulted_cycles++;
     if (up.status.ate_active) begin
       ate_was_active = 1;
       ate_base_seen  = up.status.ate_group_base;

@@ -688,6 +688,17 @@ class blh_slice_tests;
             $sformatf(
             "recovery ended with %s, expected RECOVERED", env.fabric.dones[0].result.name()));
       end
+
+      // The slice reports the recovery, and a recovery that completes never reports faulted
+      if (seen && env.fabric.recovering_cycles == 0) begin
+        blh_slice_log::error("status recovering never set during the recovery");
+      end
+      if (seen && env.fabric.dones[0].result == RESULT_RECOVERED && env.fabric.faulted_cycles != 0) begin
+        blh_slice_log::error($sformatf(
+                             "status faulted set for %0d cycles of a recovery that completed",
+                             env.fabric.faulted_cycles
+                             ));
+      end
     end else begin
       env.wait_cycles(300);
       if (env.fabric.dones.size() != 0) begin
