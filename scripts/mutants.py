@@ -694,6 +694,17 @@ def locate(ident, path, lines, line, old):
     return nearest, f", moved from {line} to {nearest + 1}{shared}"
 
 
+def find_elsewhere(copy, path, old):
+    """Find a line that left its file, for example in a split, once in the same folder."""
+    matches = []
+    for other in sorted(glob.glob(os.path.join(copy, os.path.dirname(path), "*.sv"))):
+        with open(other) as handle:
+            for number, text in enumerate(handle):
+                if text.strip() == old:
+                    matches.append((os.path.relpath(other, copy), number))
+    return matches[0] if len(matches) == 1 else (path, None)
+
+
 def binary_for(test):
     for prefix, pattern in BINARIES:
         if test.startswith(prefix):
@@ -715,7 +726,12 @@ def run_one(row, work, timeout):
             lines = handle.readlines()
         index, moved = locate(ident, path, lines, row["line"], old)
         if index is None:
-            return ident, "GONE", "the old text is nowhere in the file", 0.0
+            path, index = find_elsewhere(copy, path, old)
+            if index is None:
+                return ident, "GONE", "the old text is nowhere in its folder", 0.0
+            with open(os.path.join(copy, path)) as handle:
+                lines = handle.readlines()
+            moved = f", moved to {path}:{index + 1}"
         lines[index] = lines[index].replace(old, new, 1)
 
         # Write the mutated file over the copy, or beside it for an equivalence proof
