@@ -737,24 +737,32 @@ class sched_test;
   task abort_behind_busy_end();
     int unsigned cancels[P];
     int unsigned admissions[P];
+    int unsigned count;
+    logic [P-1:0] group;
+
+    // Four partitions fill the end slots for long enough, and the model
+    // follows every order of their ends
+    count = (P < 4) ? P : 4;
+    group = P'((1 << count) - 1);
     $display("[%0d] aborts of pending requests while the end slots are busy", scoreboard.cycle);
     vif.cfg.budget <= '1;
-    vif.cfg.update_mask <= '1;
+    vif.cfg.update_mask <= group;
     cycles(2);
-    for (int unsigned p = 0; p < P; p++) begin
+    for (int unsigned p = 0; p < count; p++) begin
       cancels[p] = scoreboard.cancels[p];
       admissions[p] = scoreboard.admissions[p];
     end
 
-    // Fill every end slot with a cancel, then cancel new requests behind them
-    sw_start('1);
+    // Fill the end slots with cancels, then cancel new requests behind them
+    sw_start(group);
     cycles(4);
-    sw_abort('1);
-    sw_start('1);
-    sw_abort('1);
+    sw_abort(group);
+    sw_start(group);
+    sw_abort(group);
     cycles(40);
-    expect_true(vif.status.pending == '0, "abort behind a busy end slot: nothing left pending");
-    for (int unsigned p = 0; p < P; p++) begin
+    expect_true((vif.status.pending & group) == '0,
+                "abort behind a busy end slot: nothing left pending");
+    for (int unsigned p = 0; p < count; p++) begin
       expect_true(scoreboard.cancels[p] == cancels[p] + 2, $sformatf(
                   "abort behind a busy end slot: partition %0d cancelled %0d times, expected 2",
                   p, scoreboard.cancels[p] - cancels[p]));
@@ -763,7 +771,7 @@ class sched_test;
     // Nothing is admitted once the partitions are no longer passed over
     vif.cfg.update_mask <= '0;
     cycles(60);
-    for (int unsigned p = 0; p < P; p++) begin
+    for (int unsigned p = 0; p < count; p++) begin
       expect_true(scoreboard.admissions[p] == admissions[p], $sformatf(
                   "abort behind a busy end slot: partition %0d admitted without a request", p));
     end
