@@ -75,6 +75,7 @@ class blh_slice_tests;
       "warm_reset_states": warm_reset_states();
       "timeouts": timeouts();
       "ate_run": ate_run();
+      "ate_short_chains": ate_short_chains();
       "x_source": x_source();
       "hold_boundary": hold_boundary();
       "hold_at_start": hold_at_start();
@@ -1056,6 +1057,24 @@ class blh_slice_tests;
                              run.cfg.ate_count_code
                              ));
       end
+    end
+    env.fabric.ate_in_percent = 80;
+  endtask
+
+  // ATE runs whose loads are so short that the next mask words arrive before the last mask is taken
+  task ate_short_chains();
+    for (int unsigned length = 1; length <= 2; length++) begin
+      blh_slice_run run;
+      run = env.new_run($sformatf("ate_short_chains_%0d", length), 1, 4, length);
+      run.cfg.ate_mode = 1;
+      run.cfg.ate_count_code = 0;
+      run.cfg.ate_base = 0;
+      run.cfg.ate_init_cycles = 0;
+      run.cfg.divider = 1;
+      random_timing(run.cfg);
+      run.compute();
+      env.fabric.ate_in_percent = 100;
+      env.run_and_check(run, 0, 100000);
     end
     env.fabric.ate_in_percent = 80;
   endtask
