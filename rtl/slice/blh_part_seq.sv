@@ -90,6 +90,9 @@ module blh_part_seq
 
   blh_result_e end_result;
   blh_result_e end_result_q;
+  logic end_from_engine;
+  logic end_from_engine_q;
+  blh_result_e done_result;
   blh_slice_done_t done_q;
   logic done_d;
   logic done_pending_q;
@@ -415,19 +418,34 @@ module blh_part_seq
     end
   end
 
+  assign end_from_engine = (state_d != SEQ_FAULTED) && !fault_set && !fault_valid_q && !abort_d &&
+      !recovering_q;
+
   // Report the run end once, in the cycle the port shows its final values
   assign done_d = state_change && (state_d == SEQ_DONE ||
       (state_d == SEQ_FAULTED && state_q != SEQ_START));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_pending_q <= 1'b0;
-      end_result_q   <= RESULT_PASS;
+      done_pending_q    <= 1'b0;
+      end_result_q      <= RESULT_PASS;
+      end_from_engine_q <= 1'b0;
     end else begin
       done_pending_q <= done_d;
       if (done_d) begin
-        end_result_q <= end_result;
+        end_result_q      <= end_result;
+        end_from_engine_q <= end_from_engine;
       end
+    end
+  end
+
+  // An abort that arrives in the cycle after the end was picked still turns
+  // a PASS or FAIL into ABORTED (or BUDGET), because the done report has not
+  // left the slice yet. Fault and timeout results are kept.
+  always_comb begin
+    done_result = end_result_q;
+    if (end_from_engine_q && abort_d) begin
+      done_result = abort_budget_d ? RESULT_BUDGET : RESULT_ABORTED;
     end
   end
 
@@ -437,7 +455,7 @@ module blh_part_seq
     end else begin
       done_q.valid <= done_pending_q;
       if (done_pending_q) begin
-        done_q.result <= end_result_q;
+        done_q.result <= done_result;
         done_q.fail_bitmap <= fail_bitmap_q;
         done_q.diag_overflow <= diag_overflow_q;
       end

@@ -617,6 +617,57 @@ module blh_part_seq_tb;
     if (worst_drop_abort == 0) error("no abort met the clock drop at scan entry");
   endtask
 
+  // Aborts late in the release
+  task automatic test_late_aborts();
+    int start;
+    int reset_done_offset;
+    int done_offset;
+    bit seen;
+    $display("--- aborts after reset_done has risen");
+
+    // Time an unaborted run
+    power_on();
+    pulse_ctrl(1, 0, 0, 0);
+    start = cycle;
+    wait_done(seen);
+    if (!seen || hist.done_rise < 0) begin
+      error("late aborts: reference run did not complete");
+      return;
+    end
+    reset_done_offset = hist.done_rise - start;
+    done_offset = hist.end_pulse - start;
+    $display("  reset_done rises %0d cycles and done shows %0d cycles after the start",
+             reset_done_offset, done_offset);
+
+    late_abort("abort one cycle after reset_done rises", reset_done_offset, RESULT_ABORTED);
+    late_abort("abort in the last cycle before done", done_offset - 1, RESULT_ABORTED);
+    late_abort("abort in the cycle done shows", done_offset, RESULT_FAIL);
+  endtask
+
+  // Abort offset cycles after the start and check the release and result
+  task automatic late_abort(input string name, input int offset, input blh_result_e expected);
+    power_on();
+    pulse_ctrl(1, 0, 0, 0);
+    step(offset);
+    ctrl.abort_run = 1'b1;
+    step();
+    ctrl = '0;
+    expect_result(name, expected);
+    if (hist.reset_rise >= 0 && hist.reset_rise > hist.done_rise)
+      error($sformatf("%s: reset raised again after reset_done", name));
+    if (hist.done_fall < 0 || hist.clamp_fall < hist.done_fall)
+      error($sformatf("%s: release did not complete the reset handshake", name));
+    step(20);
+    expect_mission(name);
+    if (done_count != 0) error($sformatf("%s: more than one done", name));
+
+    // Check that the abort left nothing behind for the next run
+    clear_history();
+    pulse_ctrl(1, 0, 0, 0);
+    expect_result({name, ", next run"}, RESULT_FAIL);
+    step(20);
+  endtask
+
   task automatic abort_at(input int offset, input int start_phase);
     int abort_cycle;
     bit done_risen;
@@ -653,9 +704,14 @@ module blh_part_seq_tb;
       error($sformatf("%s: no done", name));
       return;
     end
-    // A run that ended as the abort arrived keeps its own result
-    if (last_done.result != RESULT_ABORTED && hist.end_pulse - abort_cycle > 1)
-      error($sformatf("%s: result %s", name, last_done.result.name()));
+    // Every abort sampled before the done report shows gives ABORTED
+    if (last_done.result != RESULT_ABORTED)
+      error($sformatf(
+            "%s: result %s, done %0d cycles after the abort",
+            name,
+            last_done.result.name(),
+            hist.end_pulse - abort_cycle
+            ));
     if (done_risen) begin
       // Release completes without a second reset
       if (hist.reset_rise >= 0 && hist.reset_rise > hist.done_rise)
@@ -817,6 +873,7 @@ module blh_part_seq_tb;
     test_timeouts();
     test_reset_timeouts();
     test_aborts();
+    test_late_aborts();
     test_warm_reset();
     test_power_on_reset();
     errors += u_partition.protocol_errors;
