@@ -541,7 +541,8 @@ Code Name             Meaning
 ==== ================ ======================================================
 0    PASS             Every interval compared equal, or an ATE run completed
 1    FAIL             One or more intervals mismatched
-2    ABORTED          Ended by ``sm_abort`` or ``CMD_ABORT``
+2    ABORTED          Ended by ``sm_abort`` or ``CMD_ABORT`` that came
+                      before the result was fixed (see Aborts)
 3    BUDGET           Cost above the budget, or held too long or past its
                       own cost
 4    CRC              Table CRC did not match ``EXPECTED_CRC``
@@ -661,13 +662,39 @@ rises                                          window completes), ``scan_en``
                                                and ``tp_en`` low, ``clamp`` and
                                                ``reset_req`` high within 64
                                                cycles, then the normal exit
-After ``reset_done`` has risen                 The release completes normally
+After ``reset_done`` has risen, in time for    The release completes normally,
+the result                                     ABORTED
+After the result is fixed                      Ignored by the run, which ends
+                                               with its own result
 ============================================== =================================
 
 Between the quiesce acknowledge and the scan-entry stop of the clocks, which
 waits for the next reference cycle, the domain clocks still run as in
 mission mode on mission state. The rule on new pulses applies from that stop
 on.
+
+The slice fixes a run's result in the cycle before its done report leaves
+the slice. An abort that has reached the slice by then gives ABORTED (or
+BUDGET for a budget abort), whatever the state of the release. For an abort
+after ``reset_done`` has risen, this gives the following rule at the ports.
+An abort on ``sm_abort`` in cycle 0 changes the result when the run's
+``sm_done`` comes in cycle 8 or later in the small build, or in cycle 10 or
+later in the large build. The last abort that changes the result is
+therefore high 8 (small) or 10 (large) cycles before ``sm_done``. A
+``CMD_ABORT`` write acts one cycle earlier than ``sm_abort``, so its
+completion must come at least 7 (small) or 9 (large) cycles before
+``sm_done``. An abort at this point never changes the timing of the release,
+so the rule can be checked against the ``sm_done`` cycle of the same run.
+
+An abort that comes after the result is fixed, up to and including the cycle
+of ``sm_done``, is ignored for that run. The safety manager then sees
+``sm_done`` with the run's own result (PASS or FAIL) fewer cycles after its
+abort than stated above, and a fault report if that result is FAIL, so the
+abort is never lost without trace. If a request for that partition is
+pending behind the run, the abort cancels it, and the request ends with its
+own ``sm_done`` ABORTED in a later cycle. Otherwise the abort has no effect.
+A result that is not PASS or FAIL (a timeout, ACK_STUCK or reset-timeout
+fault) is kept even when an abort arrives in time.
 
 ``scan_in`` is not specified from the abort on. A 1:2 or 1:4 window that was
 open at the abort completes in its own domain alone, so the chains of the
