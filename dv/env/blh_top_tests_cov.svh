@@ -340,6 +340,10 @@ task abort_at_offset(blh_top_run run, int unsigned offset, int unsigned expected
   blh_top_done_t done;
   bit seen = 0;
   bit reset_seen = 0;
+  longint abort_cycle = 0;
+  longint done_cycle = -1;
+  int unsigned lead = (PARTS > 4) ? 10 : 8;
+  int unsigned want;
   int unsigned p = run.partition;
   env.arm(run, 0);
   env.sm.request(p);
@@ -349,18 +353,34 @@ task abort_at_offset(blh_top_run run, int unsigned offset, int unsigned expected
     reset_seen |= env.part_vif.reset_done[p];
   end
   aborted = !seen;
+  want = expected;
+
+  // Abort next cycle and note the cycle of sm_done
   if (aborted) begin
     env.part_vif.cfg_stop[p] = 1'b1;
-    env.sm.abort(p);
-    env.scoreboard.note_abort(p);
-    env.wait_done(p, 20_000, done, seen);
+    abort_cycle = longint'(env.cycle()) + 1;
+    if (env.sm.vif.done[p]) done_cycle = longint'(env.cycle());
+    fork
+      begin
+        env.sm.abort(p);
+        env.scoreboard.note_abort(p);
+      end
+    join_none
+    for (int unsigned waited = 0; waited < 20_000 && done_cycle < 0; waited++) begin
+      env.wait_cycles(1);
+      if (env.sm.vif.done[p]) done_cycle = longint'(env.cycle());
+    end
+    env.wait_done(p, 4, done, seen);
+    if (!reset_seen || done_cycle - abort_cycle >= longint'(lead)) want = MODEL_ABORTED;
+    blh_top_log::info($sformatf("abort %0d cycles after the request, %0d cycles before sm_done",
+                                offset, done_cycle - abort_cycle));
   end
-  if (seen && aborted && reset_seen && done.result == expected) begin
-    blh_top_log::info($sformatf("abort %0d cycles after the request, after reset_done: result %0d",
-                                offset, done.result));
-  end else if (seen) begin
+
+  // Expect ABORTED unless the abort came after reset_done rose and too late
+  // before sm_done
+  if (seen) begin
     blh_top_log::check($sformatf("sm_result with the abort %0d cycles after the request", offset),
-                       done.result, aborted ? MODEL_ABORTED : expected);
+                       done.result, want);
   end
   env.wait_released(p);
   env.disarm(p);
