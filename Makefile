@@ -44,16 +44,6 @@ NUM_CORES ?= $(shell nproc)
 # Mutant rows that survive today, each listed in the README's known issues
 KNOWN_SURVIVORS ?= M27
 
-# Code coverage. Every simulation build of make test takes these flags, and
-# every run writes its coverage.dat into its own build folder. The mutant runs
-# build with COVERAGE=0.
-COVERAGE ?= 1
-COVERAGE_FLAGS = $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-toggle --coverage-expr \
-	--coverage-user --coverage-max-width 4096 dv/coverage/blh_coverage.vlt)
-COVERAGE_SOURCES = $(if $(filter 1,$(COVERAGE)),dv/coverage/blh_cov_pkg.sv dv/coverage/blh_fsm_cov.sv \
-	dv/coverage/blh_slice_cov.sv dv/coverage/blh_cov_binds.sv)
-COVERAGE_TOP_SOURCES = $(if $(filter 1,$(COVERAGE)),dv/coverage/blh_top_cov.sv)
-coverage_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(1))
 
 # Mutant rows run at once, each building with two jobs
 MUTANT_JOBS ?= 4
@@ -157,8 +147,8 @@ COVERAGE_KNOWN_MISSES ?=
 coverage_name = $(firstword $(subst :, ,$(1)))
 coverage_build = $(or $(word 2,$(subst :, ,$(1))),small)
 coverage_top_dats = $(foreach test,$(TOP_TESTS),$(TOP_OUT)/$(1)/$(test)/coverage.dat)
-coverage_dats = $(call coverage_top_dats,$(1)) \
-	$(foreach test,$(SLICE_TESTS),$(SLICE_OUT)/$(1)/coverage/$(test).dat) \
+coverage_slice_dats = $(foreach test,$(SLICE_TESTS),$(SLICE_OUT)/$(1)/coverage/$(test).dat)
+coverage_dats = $(call coverage_top_dats,$(1)) $(call coverage_slice_dats,$(1)) \
 	$(foreach test,$(SLICE_UNITS_TESTS),$(SLICE_UNITS_OUT)/$(1)/$(test)/coverage.dat) \
 	$(ACCESS_OUT)/coverage_$(1).dat \
 	$(DIAG_BUILD_DIR)/$(1)/coverage.dat \
@@ -175,7 +165,8 @@ coverage:
 	@rm -rf $(COVERAGE_OUT); mkdir -p $(COVERAGE_OUT)
 	@$(foreach build,$(COVERAGE_BUILDS),printf '%s\n' $(call coverage_dats,$(build)) \
 	  > $(COVERAGE_OUT)/expected_$(build).txt; \
-	  printf '%s\n' $(call coverage_top_dats,$(build)) > $(COVERAGE_OUT)/expected_$(build)_top.txt;)
+	  printf '%s\n' $(call coverage_top_dats,$(build)) > $(COVERAGE_OUT)/expected_$(build)_top.txt; \
+	  printf '%s\n' $(call coverage_slice_dats,$(build)) > $(COVERAGE_OUT)/expected_$(build)_slice.txt;)
 	@for list in $(COVERAGE_OUT)/expected_*.txt; do \
 	  name=$${list##*/expected_}; name=$${name%.txt}; \
 	  files=$$(while read -r file; do [[ -f $$file ]] && echo $$file; done < $$list); \
@@ -185,7 +176,7 @@ coverage:
 	    verilator_coverage --write $(COVERAGE_OUT)/$$name.dat $$files || exit 1; \
 	  fi; \
 	done
-	@dats=$$(ls $(COVERAGE_OUT)/*.dat 2> /dev/null | grep -v _top.dat); \
+	@dats=$$(ls $(COVERAGE_OUT)/*.dat 2> /dev/null | grep -v -e _top.dat -e _slice.dat); \
 	if [[ -n $$dats ]]; then \
 	  verilator_coverage --write $(COVERAGE_OUT)/merged.dat $$dats && \
 	  verilator_coverage --annotate $(COVERAGE_OUT)/annotated --annotate-min 1 \

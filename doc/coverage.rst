@@ -2,9 +2,10 @@ Code and functional coverage
 ============================
 
 Every simulation that ``make test`` runs is built with Verilator coverage:
-line (each branch arm is its own bucket), toggle, expression and user cover
-points. Each run writes its ``coverage.dat`` into its own build folder, so
-coverage needs no second regression. ``make coverage`` then merges the data
+line (each branch arm is its own bucket), expression and user cover points.
+Toggles are recorded on the top-level ports only, by a monitor in the
+top-level testbench. Each run writes its ``coverage.dat`` into its own build
+folder, so coverage needs no second regression. ``make coverage`` then merges the data
 with ``verilator_coverage`` and checks it per RTL unit.
 
 Running it
@@ -22,7 +23,10 @@ are written to ``build/coverage/``. Like every other target, ``make
 coverage`` ends with a line ``N passed, N failed``.
 
 ``COVERAGE=0`` builds every testbench without coverage. The mutant runs use
-it, because they need only the verdict of each test.
+it, because they need only the verdict of each test. The flags are set in
+``dv/coverage/coverage.mk``, which every ``.mk`` includes, so a testbench
+run through its own ``.mk`` (for example ``make -f dv/slice/slice.mk``) is
+built the same way as under ``make test``.
 
 =========================== ==================================================
 Variable                    Meaning
@@ -49,7 +53,8 @@ fails on the following.
 * A bit of a top-level port of ``blh_lbist`` that does not toggle both ways
   in the top-level runs of a build, including every scan chain, ATE channel,
   test-point and clock-gate enable.
-* A functional cover point that the top-level runs never hit.
+* A functional cover point that the top-level runs never hit. The
+  ``abort_seq`` bins also count from the slice runs (see below).
 * An exclusion line without a reason.
 
 FSM arcs and expressions are printed with every unhit arc listed, but they
@@ -91,7 +96,7 @@ FSM number          Unit                           State register
 2                   ``blh_clk_ctrl``               ``state_q``
 3                   ``blh_decomp``                 ``phase_q``
 4                   ``blh_snapshot``               ``state_q``
-5                   ``blh_scheduler``              ``snap_state_q``
+5                   ``blh_sched_admit``            ``snap_state_q``
 6                   ``blh_diag``                   ``rerun_state_q``
 7                   ``blh_tap_bridge``             ``core_state_q``
 8                   ``blh_tap_ctrl``               ``state_q``
@@ -101,9 +106,16 @@ FSM number          Unit                           State register
 Functional cover points
 -----------------------
 
-The functional cover points sit in two bind modules and are counted from
-the top-level runs only. ``blh_slice_cov`` is bound into every slice and
-``blh_top_cov`` into the top-level testbench. Their cover properties merge
+The functional cover points sit in two bind modules. ``blh_slice_cov`` is
+bound into every slice and ``blh_top_cov`` into the top-level testbench.
+Every point is counted from the top-level runs, and the ``abort_seq`` bins
+are counted from the slice runs as well. The scheduler forwards an abort
+only for a pending or admitted run, so from the ports an abort never reaches
+a slice whose sequencer is in ``start``, ``faulted`` or ``recovery``. The
+slice testbench drives the abort input directly and reaches these states
+(``abort_states`` and ``abort_windows``). No other point counts from the
+slice runs, because the slice testbench sets configurations that the
+registers cannot. Their cover properties merge
 over all instances, and they sample the covergroups of ``blh_cov_pkg``, so a
 slice point is hit when any slice hits it.
 
@@ -163,12 +175,31 @@ against the APB write without an internal probe. It then writes
 one cycle after the TAP write, and sets the lock from APB against a TAP
 write in the same three positions.
 
+Port toggles
+------------
+
+``dv/tb/blh_port_toggle_mon.sv`` is bound into ``blh_lbist`` in the
+top-level coverage builds. It places one ``blh_port_toggle_bits`` per port,
+which records for every bit whether it rose and whether it fell, and at the
+end of the run writes ``port_toggles.txt`` into the run's output folder
+(``+OUT``). Recording starts 1 ps into the run, so the first values driven
+by the testbench do not count as toggles. A line reads
+``port[bit] rise 1``, with the bit numbered across the whole packed port
+from 0 at the least significant end (``part_scan_in[p * NUM_CHAINS + c]``).
+``make coverage`` reads the file of every top-level run listed for a build
+and fails when a file is missing or a line cannot be parsed, when a port of
+``rtl/top/blh_lbist.sv`` has no record, or when a bit never toggled one way.
+
+Verilator's own toggle coverage (``--coverage-toggle``) is not used,
+because it instruments every signal of the design and made the top-level
+runs five to ten times slower.
+
 Exclusions
 ----------
 
 ``dv/coverage/exclusions.txt`` holds one exclusion per line: the kind, the
 point and the reason. Kinds are ``line`` and ``expr`` (``file:line``),
-``toggle`` (``build:port[bit]:direction``, with wildcards), ``fsm_state``
+``toggle`` (``build:port[bit]:rise`` or ``fall``, with wildcards), ``fsm_state``
 (``file:STATE``) and ``fsm_arc`` (``file:FROM->TO``). The report prints the
 number of exclusions and any that matched nothing. Only logic that cannot be
 reached, such as a default arm of a full ``case`` or a tie-off of the small

@@ -12,15 +12,16 @@ LINE_TARGET = 95.0
 STATE_TARGET = 100.0
 
 # FSMs covered through dv/coverage/blh_cov_binds.sv, in the order of their
-# ID there: source, enum type, state variable and the variable that the
-# next-state logic assigns
+# ID there: source, enum type, state variable, the variable that the
+# next-state logic assigns and, when the enum lives elsewhere, its package
 FSMS = [
     ("rtl/slice/blh_part_seq.sv", "seq_state_e", "state_q", "state_d"),
     ("rtl/slice/blh_pat_seq.sv", "pat_state_e", "state_q", "state_d"),
     ("rtl/slice/blh_clk_ctrl.sv", "clk_state_e", "state_q", "state_d"),
     ("rtl/slice/blh_decomp.sv", "phase_e", "phase_q", "phase_q"),
     ("rtl/access/blh_snapshot.sv", "snap_state_e", "state_q", "state_q"),
-    ("rtl/sched/blh_scheduler.sv", "snap_state_e", "snap_state_q", "snap_state_q"),
+    ("rtl/sched/blh_sched_admit.sv", "snap_state_e", "snap_state_q", "snap_state_q",
+     "rtl/sched/blh_sched_pkg.sv"),
     ("rtl/diag/blh_diag.sv", "rerun_state_e", "rerun_state_q", "rerun_state_q"),
     ("rtl/access/blh_tap_bridge.sv", "core_state_e", "core_state_q", "core_state_q"),
     ("rtl/access/blh_tap_ctrl.sv", "tap_state_e", "state_q", "state_d"),
@@ -31,7 +32,10 @@ FUNCTIONAL_FILES = ("dv/coverage/blh_top_cov.sv", "dv/coverage/blh_slice_cov.sv"
                     "dv/coverage/blh_cov_pkg.sv")
 FSM_FILE = "dv/coverage/blh_cov_pkg.sv"
 TOP_FILE = "rtl/top/blh_lbist.sv"
-TOP_INSTANCE = "blh_tb_top.dut"
+TOGGLE_FILE = "port_toggles.txt"
+
+# Abort bins that only the slice testbench can reach count from its runs too
+SLICE_FUNCTIONAL = ("abort_cg.abort_seq_cp.",)
 
 
 def relative(path):
@@ -108,11 +112,12 @@ def excluded(rules, kind, name):
     return False
 
 
-def parse_fsm(source, enum_name, state_var, next_var):
+def parse_fsm(source, enum_name, state_var, next_var, enum_source=None):
     """Named states and the arcs the next-state logic can take."""
     text = Path(source).read_text()
     text = re.sub(r"//.*", "", text)
-    match = re.search(r"typedef\s+enum[^{]*\{(.*?)\}\s*" + enum_name + r"\s*;", text, re.S)
+    enum_text = re.sub(r"//.*", "", Path(enum_source).read_text()) if enum_source else text
+    match = re.search(r"typedef\s+enum[^{]*\{(.*?)\}\s*" + enum_name + r"\s*;", enum_text, re.S)
     if not match:
         raise ValueError(f"{source}: no enum {enum_name}")
     states = {}
@@ -257,6 +262,11 @@ def main():
             if point.get("t") in ("user", "covergroup") and point["f"].startswith(FUNCTIONAL_FILES) \
                     and "fsm_cg." not in point.get("h", ""):
                 functional[(point["f"], point.get("h", ""))] += point["count"]
+        slice_data = out / f"{build}_slice.dat"
+        for point in read_points(slice_data) if slice_data.is_file() else []:
+            if point.get("t") in ("user", "covergroup") and point["f"] == FSM_FILE \
+                    and any(name in point.get("h", "") for name in SLICE_FUNCTIONAL):
+                functional[(point["f"], point.get("h", ""))] += point["count"]
 
     # Merge the builds per source point, ignoring the instance
     merged = defaultdict(int)
@@ -296,8 +306,8 @@ def main():
         if point_file == FSM_FILE and found:
             base = 256 * int(found.group(2) or 0)
             fsm_hits[(found.group(1), base + int(found.group(4)))] += count
-    for fsm_id, (source, enum_name, state_var, next_var) in enumerate(FSMS):
-        states, arcs = parse_fsm(source, enum_name, state_var, next_var)
+    for fsm_id, (source, enum_name, state_var, next_var, *enum_source) in enumerate(FSMS):
+        states, arcs = parse_fsm(source, enum_name, state_var, next_var, *enum_source)
         state_hits = {name: fsm_hits[("state", fsm_id * 16 + value)] for name, value in states.items()}
         arc_hits = {}
         for origin, origin_value in states.items():
@@ -350,28 +360,34 @@ def main():
             for origin, target in sorted(seen_outside):
                 print(f"  arc {unit}: {origin} -> {target} taken outside the parsed next-state case")
 
-    # Toggle of every top-level port bit in each build
+    # Toggle of every top-level port bit in each build, from the port monitor's records
     ports = re.findall(r"^\s*(?:input|output)\s+[^;()]*?\b(\w+)\s*,?\s*$",
                        Path(TOP_FILE).read_text(), re.M)
-    for build, points in points_by_build.items():
-        seen = set()
+    for build in builds:
+        toggled = defaultdict(int)
+        unread = []
+        for path in (out / f"expected_{build}_top.txt").read_text().split():
+            record = Path(path).parent / TOGGLE_FILE
+            if not record.is_file():
+                unread.append(str(record))
+                continue
+            for number, line in enumerate(record.read_text().splitlines(), 1):
+                found = re.fullmatch(r"(\w+\[\d+\]) (rise|fall) ([01])", line.strip())
+                if not found:
+                    unread.append(f"{record}:{number}")
+                    continue
+                toggled[(found.group(1), found.group(2))] += int(found.group(3))
+        for name in unread:
+            print(f"coverage: port toggles not read from {name}")
+        seen = {bit.split("[")[0] for bit, _ in toggled}
         missing = []
         total = 0
-        for point in points:
-            if point.get("t") != "toggle" or point.get("h") != TOP_INSTANCE:
-                continue
-            if point["f"] != TOP_FILE:
-                continue
-            signal, _, direction = point.get("o", "").rpartition(":")
-            base = re.split(r"[\[.]", signal)[0]
-            if base not in ports:
-                continue
-            seen.add(base)
-            if excluded(rules, "toggle", f"{build}:{signal}:{direction}"):
+        for (bit, direction), count in sorted(toggled.items()):
+            if excluded(rules, "toggle", f"{build}:{bit}:{direction}"):
                 continue
             total += 1
-            if not point["count"]:
-                missing.append(f"{signal} {direction}")
+            if not count:
+                missing.append(f"{bit} {direction}")
         absent = [port for port in ports if port not in seen]
         for name in missing:
             uncovered.append(f"{TOP_FILE}: toggle {build} {name}")
@@ -379,9 +395,10 @@ def main():
             print(f"  no toggle {build}: {name}")
         if len(missing) > 40:
             print(f"  ... {len(missing) - 40} more in {out / 'uncovered.txt'}")
-        verdict(not missing and not absent and total > 0,
+        verdict(not missing and not absent and not unread and total > 0,
                 f"{build} build: {total - len(missing)} of {total} port toggles on {len(seen)} ports"
-                + (f", no data for {' '.join(absent)}" if absent else ""))
+                + (f", no data for {' '.join(absent)}" if absent else "")
+                + (f", {len(unread)} records missing or unread" if unread else ""))
 
     # Functional cover points of the top-level runs, merged over instances
     bins = defaultdict(int)
@@ -392,7 +409,8 @@ def main():
         if source.startswith("rtl/chk/"):
             checker[(source, hier.split(".")[-1])] += count
     unhit = sorted(key for key, count in bins.items() if not count)
-    print(f"coverage: {len(bins)} functional cover points in the top-level runs, {len(unhit)} unhit")
+    print(f"coverage: {len(bins)} functional cover points in the top-level runs (abort_seq also "
+          f"in the slice runs), {len(unhit)} unhit")
     for source, name in unhit:
         verdict(False, f"cover point {name} not hit", name)
         uncovered.append(f"{source}: cover {name}")

@@ -45,7 +45,7 @@ bind blh_snapshot blh_fsm_cov #(
     .state(state_q)
 );
 
-bind blh_scheduler blh_fsm_cov #(
+bind blh_sched_admit blh_fsm_cov #(
     .WIDTH(2),
     .ID   (5)
 ) u_scheduler_fsm_cov (
@@ -92,7 +92,7 @@ bind blh_reset_ctrl blh_fsm_cov #(
 
 bind blh_slice blh_slice_cov u_slice_cov (
     .clk              (clk),
-    .rst_n            (rst_n),
+    .rst_n            (slice_rst_n),
     .ctrl             (fabric_slice_down.ctrl),
     .run_cfg          (run_cfg),
     .run_start        (seq_scan_start),

@@ -9,6 +9,8 @@
 # +TEST=<name> and +TRACE_FROM=<cycle> +TRACE_TO=<cycle> (port trace),
 # +SHIFT_DUMP (every shift and record), +ATE_TRACE or +ATE_IN_PERCENT=<n>.
 
+include dv/coverage/coverage.mk
+
 SLICE_TESTS := bist_runs divider_ratios capture_pulses masks_weights_hold dr01_defect \
 	overhead abort_states warm_reset_states timeouts ate_run x_source hold_boundary \
 	depth_bist depth_overhead depth_abort depth_warm_reset depth_por abort_windows hold_at_start \

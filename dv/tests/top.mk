@@ -1,5 +1,7 @@
 # Top-level tests, run on both builds
 
+include dv/coverage/coverage.mk
+
 TOP_TESTS_DEPTH := depth_bist depth_overhead depth_abort depth_warm_reset depth_por sample_kyupy_depth2
 TOP_TESTS_ATE := ate_abort ate_groups ate_concurrent ate_random
 TOP_TESTS_DIAG := diag_rerun diag_log_full diag_multi dr09_boundaries
@@ -84,7 +86,7 @@ $(TOP_RUNS): top-%:
 	    $(TOP_OUT)/$(TOP_BUILD)/sample_expected.cap > $$log.expected 2>&1 || status=1; \
 	  cat $$log.expected; \
 	fi; \
-	rm -f $(TOP_OUT)/$(TOP_BUILD)/$(TOP_NAME)/coverage.dat; \
+	rm -f $(TOP_OUT)/$(TOP_BUILD)/$(TOP_NAME)/coverage.dat $(TOP_OUT)/$(TOP_BUILD)/$(TOP_NAME)/port_toggles.txt; \
 	if [[ $$status -eq 0 ]]; then \
 	  timeout $(TOP_TIMEOUT) $(TOP_OUT)/$(TOP_BUILD)/obj/sim +TEST=$(TOP_NAME) \
 	    +OUT=$(TOP_OUT)/$(TOP_BUILD)/$(TOP_NAME) \

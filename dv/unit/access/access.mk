@@ -1,5 +1,7 @@
 # Access unit testbench, included by the root Makefile
 
+include dv/coverage/coverage.mk
+
 ACCESS_BUILDS := large small
 ACCESS_SEED ?= 1
 ACCESS_OUT ?= build/access

@@ -1,5 +1,7 @@
 # Diag unit test, both builds
 
+include dv/coverage/coverage.mk
+
 DIAG_BUILD_DIR ?= build/sched/diag
 DIAG_SEED ?= 1
 DIAG_VERILATOR ?= verilator

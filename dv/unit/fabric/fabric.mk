@@ -1,5 +1,7 @@
 # Slice fabric unit test, both builds
 
+include dv/coverage/coverage.mk
+
 FABRIC_BUILDS := small large
 FABRIC_SEED ?= 1
 FABRIC_OUT ?= build/fabric

@@ -1,5 +1,7 @@
 # Partition sequencer unit test, both builds
 
+include dv/coverage/coverage.mk
+
 PART_SEQ_BUILDS := small large
 PART_SEQ_SEED ?= 1
 PART_SEQ_OUT ?= build/part_seq

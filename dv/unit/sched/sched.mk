@@ -1,5 +1,7 @@
 # Scheduler unit test, both builds
 
+include dv/coverage/coverage.mk
+
 SCHED_BUILD_DIR ?= build/sched
 SCHED_SEED ?= 1
 SCHED_VERILATOR ?= verilator

@@ -1,5 +1,7 @@
 # Scan engine unit tests, both builds
 
+include dv/coverage/coverage.mk
+
 SLICE_UNITS_BUILDS := small large
 SLICE_UNITS_TESTS := blh_prpg_tb blh_compactor_tb blh_clk_ctrl_tb blh_slice_smoke_tb \
 	blh_slice_stream_tb \
