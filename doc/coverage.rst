@@ -190,6 +190,10 @@ from 0 at the least significant end (``part_scan_in[p * NUM_CHAINS + c]``).
 and fails when a file is missing or a line cannot be parsed, when a port of
 ``rtl/top/blh_lbist.sv`` has no record, or when a bit never toggled one way.
 
+The top-level test ``fault_intervals`` fails interval 12 of a run and then
+interval 1 of the next, so the upper bits of ``sm_fault_interval`` rise and
+fall. No other test reports a failing interval above 3.
+
 Verilator's own toggle coverage (``--coverage-toggle``) is not used,
 because it instruments every signal of the design and made the top-level
 runs five to ten times slower.

@@ -9,6 +9,7 @@ task dispatch_cov(output bit handled);
     "abort_sweep": abort_sweep();
     "quiesce_timeouts": quiesce_timeouts();
     "budget_held": budget_held();
+    "fault_intervals": fault_intervals();
     default: handled = 0;
   endcase
 endtask
@@ -569,4 +570,30 @@ task budget_held();
     env.disarm(p);
   end
   env.check_counters();
+endtask
+
+// ---------------------------------------------------------------------------
+// Fault reports that set and clear every bit of the failing interval
+// ---------------------------------------------------------------------------
+
+task fault_intervals();
+  blh_top_run run;
+  int unsigned failing[2] = '{12, 1};
+  program_globals();
+
+  // Fail interval 12 alone, then interval 1 alone
+  foreach (failing[i]) begin
+    run = generic_run(GENERIC_PART, 13, 1, 1, 4, 0);
+    run.golden_flip[failing[i]] = 1'b1;
+    blh_top_log::info($sformatf("run of 13 intervals failing interval %0d", failing[i]));
+    program_and_run(run);
+    if (run.model.result != MODEL_FAIL || run.model.fail_bitmap != 16'(1 << failing[i])) begin
+      blh_top_log::error($sformatf(
+                         "model gives result %0d bitmap %h for a flipped golden in interval %0d",
+                         run.model.result,
+                         run.model.fail_bitmap,
+                         failing[i]
+                         ));
+    end
+  end
 endtask

@@ -9,7 +9,8 @@ TOP_TESTS_RANDOM := random_traffic_s1 random_traffic_s2 random_traffic_s3 random
 TOP_TESTS_RESET := reset_por reset_warm reset_warm_faulted reset_trst reset_warm_short \
 	reset_warm_snapshot
 TOP_TESTS_TAP := tap_regs tap_trst_stop
-TOP_TESTS_COV := apb_tap_same_cycle tap_pause cov_configs abort_sweep quiesce_timeouts budget_held
+TOP_TESTS_COV := apb_tap_same_cycle tap_pause cov_configs abort_sweep quiesce_timeouts budget_held \
+	fault_intervals
 TOP_TESTS_DR16 := dr16_recover_admit dr16_budget_spacing
 TOP_TESTS := bist_e2e bist_wrong_golden bist_x_source dr01_top overhead sample_kyupy ate_run \
 	tap_openocd invariants_random $(TOP_TESTS_DEPTH) $(TOP_TESTS_ATE) $(TOP_TESTS_DIAG) \
