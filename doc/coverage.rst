@@ -112,8 +112,8 @@ Every point is counted from the top-level runs, and the ``abort_seq`` bins
 are counted from the slice runs as well. The scheduler forwards an abort
 only for a pending or admitted run, so from the ports an abort never reaches
 a slice whose sequencer is in ``start``, ``faulted`` or ``recovery``. The
-slice testbench drives the abort input directly and reaches these states
-(``abort_states`` and ``abort_windows``). No other point counts from the
+slice testbench drives the abort input directly, so a slice test can abort
+the sequencer in these states. No other point counts from the
 slice runs, because the slice testbench sets configurations that the
 registers cannot. Their cover properties merge
 over all instances, and they sample the covergroups of ``blh_cov_pkg``, so a
