@@ -131,7 +131,7 @@ $(TIMING): timing-%:
 	  libs=$$($(FLOW_VARS) BLH_BUILD=$* print-$${corner}_LIB_FILES | sed -n "s/^$${corner}_LIB_FILES: //p"); \
 	  if [[ -z "$$libs" ]]; then echo "timing: no $$corner libraries"; exit 1; fi; \
 	  BLH_BUILD=$* BLH_CORNER=$$corner BLH_NETLIST=$$netlist BLH_LIBS="$$libs" \
-	    BLH_SDC=syn/constraints.sdc BLH_OUT=$(TIMING_OUT)/$* \
+	    BLH_SDC=syn/constraints.sdc BLH_SYN_DIR=$(CURDIR)/syn BLH_OUT=$(TIMING_OUT)/$* \
 	    sta -no_init -no_splash -exit syn/sta.tcl > $(TIMING_OUT)/$*.$$corner.log 2>&1 \
 	    || { tail -n 20 $(TIMING_OUT)/$*.$$corner.log; exit 1; }; \
 	  grep '^sta:' $(TIMING_OUT)/$*.$$corner.log; \
@@ -190,3 +190,4 @@ clean:
 
 # Unit and top-level test fragments
 include $(sort $(wildcard dv/*/*.mk dv/*/*/*.mk))
+include syn/pnr.mk

@@ -1,0 +1,35 @@
+# Shared OpenROAD flow settings
+
+BLH_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+BLH_ROOT := $(abspath $(BLH_SYN_DIR)/..)
+export BLH_SYN_DIR
+
+export PLATFORM = asap7
+
+# Read the build's sources in file-list order
+BLH_FILE_LIST = $(BLH_ROOT)/rtl/blh_lbist_$(BLH_BUILD).f
+export VERILOG_FILES = $(addprefix $(BLH_ROOT)/,$(shell grep -v -E '^[[:space:]]*(//|\#|$$)' $(BLH_FILE_LIST)))
+
+# Synthesis
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# Table RAM macro of each build
+BLH_RAM_large = fakeram7_256x256
+BLH_RAM_small = fakeram7_64x256
+BLH_RAM_LIBS = $(PLATFORM_DIR)/lib/NLDM/$(BLH_RAM_$(BLH_BUILD)).lib
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/$(BLH_RAM_$(BLH_BUILD)).lef
+export ADDITIONAL_LIBS = $(BLH_RAM_LIBS)
+export MACRO_PLACE_HALO = 2 2
+
+# The fakeram macros have no layout
+export GDS_ALLOW_EMPTY = fake.*
+
+# Close at the slow corner and time both. A hardened block's abstract comes
+# in a slow and a fast view, and each corner must read its own view, never
+# the typical one that the flow adds to ADDITIONAL_LIBS.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(BLH_RAM_LIBS) $(ADDITIONAL_SLOW_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(BLH_RAM_LIBS) $(ADDITIONAL_FAST_LIBS)

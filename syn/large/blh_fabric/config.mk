@@ -1,0 +1,13 @@
+# Slice fabric block, large build
+
+BLH_BLOCK_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+export BLH_BUILD = large
+include $(BLH_BLOCK_DIR)/../../flow.mk
+
+export DESIGN_NAME = blh_fabric
+export DESIGN_NICKNAME = blh_lbist_large_blh_fabric
+export SDC_FILE = $(BLH_BLOCK_DIR)/constraints.sdc
+
+# Floorplan
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY = 0.60

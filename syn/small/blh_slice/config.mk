@@ -1,0 +1,13 @@
+# Slice block, small build
+
+BLH_BLOCK_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+export BLH_BUILD = small
+include $(BLH_BLOCK_DIR)/../../flow.mk
+
+export DESIGN_NAME = blh_slice
+export DESIGN_NICKNAME = blh_lbist_small_blh_slice
+export SDC_FILE = $(BLH_BLOCK_DIR)/constraints.sdc
+
+# Floorplan
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY = 0.60
