@@ -33,3 +33,6 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(BLH_RAM_LIBS) $(ADDITIONAL_SLOW_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(BLH_RAM_LIBS) $(ADDITIONAL_FAST_LIBS)
+
+# Summarize each block per corner and clock after the final report
+export POST_FINAL_REPORT_TCL = $(BLH_SYN_DIR)/final_report.tcl
