@@ -302,11 +302,15 @@ def report_block(work, target, flow_home):
             raise ReportError(f"{netlist}: netlist is missing")
         module = design.split(f"blh_lbist_{build}_", 1)[1]
         failures = flop_to_port(netlist, module, liberty_cells(library_paths(flow_home, build)))
-        print(f"  flop-to-port ports: {'every port' if not failures else f'{len(failures)} failing'}")
-        for failure in failures[:20]:
-            print(f"    {failure}")
+        buses = {}
+        for failure in failures:
+            direction, port = failure.split()[:2]
+            buses.setdefault((direction, port.split("[")[0]), []).append(failure)
+        print(f"  flop-to-port: {'every port' if not failures else f'{len(failures)} port bits fail'}")
+        for (direction, bus), bits in sorted(buses.items()):
+            print(f"    {direction} {bus}: {len(bits)} bits, first: {bits[0]}")
         if failures:
-            problems.append(f"{len(failures)} ports are not flop-to-port")
+            problems.append(f"{len(failures)} port bits in {len(buses)} ports are not flop-to-port")
 
     for problem in problems:
         print(f"  FAIL: {problem}")

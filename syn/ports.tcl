@@ -12,6 +12,8 @@ set tap_output_names {tdo tdo_en}
 # then referred to the edge at their flops, so hold at the ports is closed
 # inside each block. The minimum output delay is negative because the
 # neighbour's inputs assume the data holds for a clock-to-output after the edge.
+# The slow-corner insertion also serves the fast corner, where it makes the
+# output hold check conservative.
 proc blh_port_budget {clock insertion inputs outputs} {
   global flop_clk_to_q
   set period [get_property [get_clocks $clock] period]

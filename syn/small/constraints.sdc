@@ -3,9 +3,9 @@
 set clk_period 1667
 set tck_period 20000
 
-# Clock insertion at the top level flops
-set clk_insertion 120
-set tck_insertion 40
+# Clock insertion at the top-level flops at the slow corner
+set clk_insertion 250
+set tck_insertion 80
 
 source $::env(BLH_SYN_DIR)/ports.tcl
 

@@ -8,6 +8,9 @@ export DESIGN_NAME = blh_access
 export DESIGN_NICKNAME = blh_lbist_large_blh_access
 export SDC_FILE = $(BLH_BLOCK_DIR)/constraints.sdc
 
+# Power pins on M5 only, so the parent grid reaches the block from M6
+export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+
 # Floorplan
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60

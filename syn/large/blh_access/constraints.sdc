@@ -3,9 +3,9 @@
 set clk_period 1667
 set tck_period 20000
 
-# Clock insertion of the hardened block
-set clk_insertion 90
-set tck_insertion 40
+# Clock insertion of the hardened block at the slow corner
+set clk_insertion 250
+set tck_insertion 80
 
 source $::env(BLH_SYN_DIR)/ports.tcl
 

@@ -2,8 +2,8 @@
 
 set clk_period 1667
 
-# Clock insertion of the hardened block
-set clk_insertion 90
+# Clock insertion of the hardened block at the slow corner
+set clk_insertion 250
 
 source $::env(BLH_SYN_DIR)/ports.tcl
 
