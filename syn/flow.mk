@@ -34,5 +34,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(BLH_RAM_LIBS) $(ADDITIONAL_SLOW_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(BLH_RAM_LIBS) $(ADDITIONAL_FAST_LIBS)
 
+# Repair hold with margin, because the extracted parasitics after routing
+# took up to 33 ps off the fast-corner hold slack that the repair after
+# global routing had left in the small slice
+export HOLD_SLACK_MARGIN = 40
+
 # Summarize each block per corner and clock after the final report
 export POST_FINAL_REPORT_TCL = $(BLH_SYN_DIR)/final_report.tcl
