@@ -11,6 +11,8 @@ export SDC_FILE = $(BLH_TOP_DIR)/constraints.sdc
 # Slice hardened once and placed at every slice position
 export BLOCKS = blh_slice
 
-# Floorplan
+# Floorplan. Leave 2 um around the core for the M5 and M6 power ring,
+# which the default 1 um does not hold.
 export CORE_UTILIZATION = 40
+export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
