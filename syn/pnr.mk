@@ -6,7 +6,7 @@ PNR_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 PNR_RESULTS = $(PNR_OUT)/results/asap7
 LARGE_CENTRAL_UNITS := access scheduler diag fabric
 
-.PHONY: pnr pnr-small pnr-slice-small pnr-slice-large pnr-report \
+.PHONY: pnr pnr-check-flow pnr-small pnr-slice-small pnr-slice-large pnr-report \
   $(addprefix pnr-central-large-,$(LARGE_CENTRAL_UNITS))
 
 pnr: pnr-small pnr-slice-large $(addprefix pnr-central-large-,$(LARGE_CENTRAL_UNITS))
