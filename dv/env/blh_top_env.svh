@@ -35,6 +35,12 @@ class blh_top_env;
 
   // Power on with every partition idle and in service
   task power_on();
+    // Give both resets a falling edge, because a reset that is low from time
+    // zero has none and leaves the asynchronously reset flops at their
+    // random start values until the first clock edge
+    part_vif.por_n = 1'b1;
+    part_vif.rst_n = 1'b1;
+    #1;
     part_vif.por_n = 1'b0;
     part_vif.rst_n = 1'b0;
     for (int unsigned p = 0; p < PARTS; p++) begin

@@ -20,6 +20,8 @@ module blh_reset_sync (
     end
   end
 
-  assign sync_rst_n = last_q;
+  // Pass the assertion straight through as well, so that a reset already low
+  // at power-up reaches the flops behind it without waiting for an edge
+  assign sync_rst_n = last_q & async_rst_n;
 
 endmodule
