@@ -641,11 +641,12 @@ task diag_log_full();
                drop.model.records.size());
   diag_check_irq(32'h5, 32'h1D, "IRQ_STATUS without drops");
 
-  // Rerun twenty patterns into the log and drain it slowly once full
+  // Rerun forty patterns into the log and drain it slowly once full. The
+  // records must outnumber the log and the slice's record queue together.
   blh_top_log::info($sformatf(
-                    "slow drain: a rerun of twenty patterns, one pop per %0d cycles", pop_gap));
+                    "slow drain: a rerun of forty patterns, one pop per %0d cycles", pop_gap));
   rerun = generic_run(1, 2, 1, 1, 4, 0);
-  rerun.entries[0].patterns = 20;
+  rerun.entries[0].patterns = 40;
   rerun.cfg.diag_en = 1'b1;
   rerun.defect_enable = 1;
   rerun.defect_chain = 5;
@@ -653,7 +654,7 @@ task diag_log_full();
   rerun.defect_window = 6;
   diag_program(rerun);
   diag_expect_bitmap(rerun, 16'b1);
-  blh_top_log::check("model records of the twenty-pattern rerun", rerun.model.records.size(), 21);
+  blh_top_log::check("model records of the forty-pattern rerun", rerun.model.records.size(), 41);
   diag_log.delete();
   diag_arm(rerun);
   env.sm.request(1);
@@ -662,12 +663,12 @@ task diag_log_full();
   diag_pop_gap = pop_gap;
   diag_pop_enable = 1;
   diag_wait_end(rerun, MODEL_FAIL);
-  for (int unsigned waited = 0; waited < 600 && diag_log.size() < 21; waited++) begin
+  for (int unsigned waited = 0; waited < 1200 && diag_log.size() < 41; waited++) begin
     env.wait_cycles(10);
   end
   diag_pop_enable = 0;
   env.wait_cycles(pop_gap + 40);
-  diag_compare("slowly drained rerun", 1, diag_log, rerun.model.records, 21);
+  diag_compare("slowly drained rerun", 1, diag_log, rerun.model.records, 41);
   diag_check_end(rerun, MODEL_FAIL, 0);
   diag_log_status(entries, dropped);
   blh_top_log::check("FAILLOG_STATUS.dropped after the slow drain", dropped, drops_seen);
