@@ -733,6 +733,8 @@ class sched_test;
       drain($sformatf("repriced end, offset %0d", offset));
     end
     knobs.stop_delay_max = 8;
+  endtask
+
   // Aborts that wait behind a busy end slot keep no request that never came
   task abort_behind_busy_end();
     int unsigned cancels[P];
