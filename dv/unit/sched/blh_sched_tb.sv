@@ -7,6 +7,9 @@ module blh_sched_tb;
 
   localparam int unsigned UP_STAGES = FABRIC_STAGES + 1;
   localparam int unsigned P = NUM_PARTITIONS;
+  // A full run takes about 75,000 cycles in both builds, so a run four times
+  // as long has hung
+  localparam longint unsigned CYCLE_LIMIT = 64'd300_000;
 
   logic clk;
   blh_sched_if vif (.clk(clk));
@@ -57,12 +60,40 @@ module blh_sched_tb;
   assign vif.sched_status = central_status;
   assign vif.slice_ctrl   = down_q[FABRIC_STAGES-1];
 
+  sched_test test;
+  longint unsigned cycle_limit;
+  longint unsigned cycles;
+
+  function automatic int unsigned error_count();
+    int unsigned count;
+    count = test.errors + test.scoreboard.errors + test.access.errors + test.diag.errors;
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      count += test.slices[p].errors;
+    end
+    return count;
+  endfunction
+
+  // Stop at the first error or past the cycle limit
+  always @(posedge clk) begin
+    if (test != null) begin
+      cycles++;
+      if (error_count() != 0) begin
+        $fatal(1, "FAIL: scheduler unit test, stopped at its first error");
+      end
+      if (cycles > cycle_limit) begin
+        $fatal(1, "FAIL: scheduler unit test, still running after %0d cycles", cycle_limit);
+      end
+    end
+  end
+
   initial begin
-    sched_test   test;
     int unsigned seed;
     int unsigned failures;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
+    end
+    if (!$value$plusargs("cycle_limit=%d", cycle_limit)) begin
+      cycle_limit = CYCLE_LIMIT;
     end
     void'($urandom(seed));
     $display("scheduler unit test: %0d partitions, fabric stages %0d, seed %0d", NUM_PARTITIONS,
@@ -133,15 +164,12 @@ module blh_sched_tb;
     test.default_config();
     test.abort_behind_busy_end();
 
-    failures = test.errors + test.scoreboard.errors + test.access.errors + test.diag.errors;
-    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
-      failures += test.slices[p].errors;
-    end
-    $display("directed checks: %0d", test.checks);
+    failures = error_count();
+    $display("directed checks: %0d, cycles: %0d", test.checks, cycles);
     if (failures == 0) begin
       $display("PASS: scheduler unit test");
     end else begin
-      $display("FAIL: scheduler unit test, %0d errors", failures);
+      $fatal(1, "FAIL: scheduler unit test, %0d errors", failures);
     end
     $finish;
   end
