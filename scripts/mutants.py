@@ -20,7 +20,7 @@ RETIRED = os.path.join(MUTANT_DIR, "retired.tsv")
 DRAWS = os.path.join(MUTANT_DIR, "draws.tsv")
 PACKAGE = os.path.join(ROOT, "rtl", "blh_pkg.sv")
 
-COLUMNS = ["id", "unit", "file", "line", "class", "operator", "fault", "old", "new", "test"]
+COLUMNS = ["id", "unit", "file", "line", "class", "operator", "fault", "old", "new", "test", "anchor"]
 
 # Rows a fault kind may hold before a line that offers only that kind is
 # passed over, so that the table spreads over every kind
@@ -542,7 +542,7 @@ def judge(path, text, ctx, kind_counts, capped=True):
     return (name, kind, new, fault), None
 
 
-def draw(limit_files):
+def draw(limit_files, replace=None):
     """Draw lines per file with shuf until every file has its rows."""
     table = read_table() if os.path.exists(TABLE) else []
     retired = read_rows(RETIRED) if os.path.exists(RETIRED) else []
@@ -557,8 +557,8 @@ def draw(limit_files):
     for path in rtl_files():
         if limit_files and not any(path.startswith(prefix) for prefix in limit_files):
             continue
-        want = ROWS_PER_FILE.get(path, ROWS_DEFAULT)
         have = sum(1 for row in table if row["file"] == path)
+        want = have + replace.get(path, 0) if replace else ROWS_PER_FILE.get(path, ROWS_DEFAULT)
         if have >= want:
             continue
         with open(os.path.join(ROOT, path)) as handle:
@@ -652,11 +652,16 @@ def retire(ident, reason):
         print(f"retire: no row {ident}")
         return 1
     new_file = not os.path.exists(RETIRED)
+    header = COLUMNS + ["reason"]
+    if not new_file:
+        with open(RETIRED) as handle:
+            header = next(line[2:].rstrip("\n").split("\t") for line in handle if line.startswith("# id"))
+    row = dict(row, reason=reason)
     with open(RETIRED, "a") as handle:
         if new_file:
             handle.write("# Rows taken out of the mutant table, whose ids are not reused\n")
-            handle.write("# " + "\t".join(COLUMNS + ["reason"]) + "\n")
-        handle.write("\t".join([row.get(column, "") for column in COLUMNS] + [reason]) + "\n")
+            handle.write("# " + "\t".join(header) + "\n")
+        handle.write("\t".join(row.get(column, "") for column in header) + "\n")
     write_table([other for other in table if other["id"] != ident])
     print(f"retired {ident}: {reason}")
     return 0
@@ -668,8 +673,10 @@ def drawn_line(ident, path, line, lines):
     commit = subprocess.run(git + ["log", "--reverse", "--format=%H", "-S", ident + "\t", "--",
                                    os.path.relpath(TABLE, ROOT)],
                             capture_output=True, text=True).stdout.split()
+    if not commit:
+        return None
     drawn = subprocess.run(git + ["show", f"{commit[0]}:{path}"], capture_output=True,
-                           text=True).stdout.splitlines(True) if commit else []
+                           text=True).stdout.splitlines(True)
     for tag, old_start, old_end, new_start, _ in difflib.SequenceMatcher(
             None, drawn, lines, autojunk=False).get_opcodes():
         if tag == "equal" and old_start <= int(line) - 1 < old_end:
@@ -677,32 +684,111 @@ def drawn_line(ident, path, line, lines):
     return None
 
 
-def locate(ident, path, lines, line, old):
-    """Find the old text where the file's edits moved its recorded line, else at that line,
-    else on the nearest line that holds exactly it."""
-    index = int(line) - 1
-    followed = drawn_line(ident, path, line, lines)
-    if followed is not None and old in lines[followed]:
-        return followed, f", moved from {line} to {followed + 1}" if followed != index else ""
-    if index < len(lines) and old in lines[index]:
-        return index, ""
-    matches = [i for i, text in enumerate(lines) if text.strip() == old]
-    if not matches:
-        return None, ""
-    nearest = min(matches, key=lambda i: abs(i - index))
-    shared = f", one of {len(matches)} lines with that text" if len(matches) > 1 else ""
-    return nearest, f", moved from {line} to {nearest + 1}{shared}"
+def matching_lines(lines, old):
+    exact = [index for index, text in enumerate(lines) if text.strip() == old]
+    return exact or [index for index, text in enumerate(lines) if old in text]
 
 
-def find_elsewhere(copy, path, old):
-    """Find a line that left its file, for example in a split, once in the same folder."""
-    matches = []
-    for other in sorted(glob.glob(os.path.join(copy, os.path.dirname(path), "*.sv"))):
-        with open(other) as handle:
-            for number, text in enumerate(handle):
-                if text.strip() == old:
-                    matches.append((os.path.relpath(other, copy), number))
-    return matches[0] if len(matches) == 1 else (path, None)
+def read_lines(root, path):
+    full = os.path.join(root, path)
+    if not os.path.exists(full):
+        return None
+    with open(full) as handle:
+        return handle.readlines()
+
+
+def anchor_for(lines, index):
+    """Nearest line above index that is unique in the file, with no copy of the old text
+    between it and index, so that the pair names exactly one line."""
+    old = lines[index].strip()
+    for above in range(index - 1, -1, -1):
+        text = lines[above].strip()
+        if text == old:
+            return None
+        if text and not text.startswith("//") and sum(
+                1 for other in lines if other.strip() == text) == 1:
+            return text
+    return None
+
+
+def place_row(row, root=ROOT):
+    """Find a row's line in the tree at root.
+
+    Returns (status, path, index, detail), status being found, moved, ambiguous or gone.
+    Text on several lines is taken only below the row's anchor, the nearest unique line
+    above it, because a pick by line number or by nearness would be left to chance."""
+    path, old, recorded = row["file"], row["old"], int(row["line"]) - 1
+    lines = read_lines(root, path)
+    matches = matching_lines(lines, old) if lines is not None else []
+    if len(matches) > 1:
+        anchor = row.get("anchor", "")
+        heads = [index for index, text in enumerate(lines) if anchor and text.strip() == anchor]
+        if len(heads) != 1:
+            return "ambiguous", path, None, f"{len(matches)} lines hold the old text and no anchor names one"
+        below = [index for index in matches if index > heads[0]]
+        if not below:
+            return "ambiguous", path, None, "no line with the old text below its anchor"
+        matches = below[:1]
+    if len(matches) == 1:
+        index = matches[0]
+        return ("found" if index == recorded else "moved"), path, index, f"{path}:{index + 1}"
+
+    # Look for a line that left its file, for example in a split, in the same folder
+    elsewhere = []
+    for other in sorted(glob.glob(os.path.join(root, os.path.dirname(path), "*.sv"))):
+        other_path = os.path.relpath(other, root)
+        for index in matching_lines(read_lines(root, other_path), old):
+            elsewhere.append((other_path, index))
+    if len(elsewhere) == 1:
+        other_path, index = elsewhere[0]
+        return "moved", other_path, index, f"{other_path}:{index + 1}"
+    if elsewhere:
+        return "ambiguous", path, None, "in " + ", ".join(f"{p}:{i + 1}" for p, i in elsewhere)
+    return "gone", path, None, "the old text is nowhere in its folder"
+
+
+def check(update):
+    """Place every row on the current tree, without running a test."""
+    table = read_table()
+    counts, gone, changed = {}, [], False
+    for row in table:
+        status, path, index, detail = place_row(row)
+        lines = read_lines(ROOT, path)
+
+        # Pin text found on several lines by its anchor, picking the line the file's
+        # edits carried the recorded line to, else the recorded line itself
+        if status == "ambiguous" and lines is not None and len(matching_lines(lines, row["old"])) > 1:
+            followed = drawn_line(row["id"], path, row["line"], lines)
+            recorded = int(row["line"]) - 1
+            pick = next((index for index in (followed, recorded) if index is not None
+                         and index < len(lines) and lines[index].strip() == row["old"]), None)
+            anchor = anchor_for(lines, pick) if pick is not None else None
+            detail += f", pinned at {path}:{pick + 1} below '{short(anchor)}'" if anchor else \
+                ", cannot be pinned"
+            if update and anchor:
+                row["anchor"], row["line"], changed = anchor, str(pick + 1), True
+        counts[status] = counts.get(status, 0) + 1
+        print(f"{row['id']}: {status} {detail if status != 'found' else ''}".rstrip(), flush=True)
+        if status == "moved" and update:
+            row["file"], row["line"], changed = path, str(index + 1), True
+        if status == "gone":
+            gone.append(row)
+    print("check: " + ", ".join(f"{counts.get(s, 0)} {s}" for s in ("found", "moved", "gone", "ambiguous")))
+    if not update:
+        return 1 if gone or counts.get("ambiguous") else 0
+    if changed:
+        write_table(table)
+    for row in gone:
+        retire(row["id"], "line gone")
+    replace = {}
+    for row in gone:
+        replace[row["file"]] = replace.get(row["file"], 0) + 1
+    if replace:
+        draw(list(replace), replace)
+    unresolved = [row["id"] for row in read_table() if place_row(row)[0] in ("ambiguous", "gone")]
+    if unresolved:
+        print("still unplaced: " + ", ".join(unresolved))
+    return 1 if unresolved else 0
 
 
 def binary_for(test):
@@ -722,16 +808,11 @@ def run_one(row, work, timeout):
     proof = test.startswith("eqy ")
     moved = ""
     if path:
-        with open(os.path.join(copy, path)) as handle:
-            lines = handle.readlines()
-        index, moved = locate(ident, path, lines, row["line"], old)
-        if index is None:
-            path, index = find_elsewhere(copy, path, old)
-            if index is None:
-                return ident, "GONE", "the old text is nowhere in its folder", 0.0
-            with open(os.path.join(copy, path)) as handle:
-                lines = handle.readlines()
-            moved = f", moved to {path}:{index + 1}"
+        status, path, index, where = place_row(row, copy)
+        if status in ("gone", "ambiguous"):
+            return ident, status.upper(), where, 0.0
+        lines = read_lines(copy, path)
+        moved = f", moved to {where}" if status == "moved" else ""
         lines[index] = lines[index].replace(old, new, 1)
 
         # Write the mutated file over the copy, or beside it for an equivalence proof
@@ -852,6 +933,9 @@ def main():
     retire_cmd = sub.add_parser("retire")
     retire_cmd.add_argument("id")
     retire_cmd.add_argument("reason")
+    check_cmd = sub.add_parser("check")
+    check_cmd.add_argument("--update", action="store_true",
+                           help="write moved lines and anchors, retire gone rows and draw their replacements")
     run_cmd = sub.add_parser("run")
     run_cmd.add_argument("--jobs", type=int, default=4)
     run_cmd.add_argument("--known", default="",
@@ -868,6 +952,8 @@ def main():
         return 0
     if args.command == "retire":
         return retire(args.id, args.reason)
+    if args.command == "check":
+        return check(args.update)
     split = lambda text: set(item.strip() for item in text.split(",") if item.strip())
     only = split(args.only)
     if args.proofs:
