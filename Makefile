@@ -45,8 +45,8 @@ NUM_CORES ?= $(shell nproc)
 KNOWN_SURVIVORS ?= M27
 
 
-# Mutant rows run at once, each building with two jobs
-MUTANT_JOBS ?= 4
+# Mutant rows run at once, one a core, each building with two jobs
+MUTANT_JOBS ?= $(NUM_CORES)
 MUTANT_OUT ?= $(BUILD_DIR)/mutants
 
 
@@ -93,7 +93,13 @@ $(ELAB): elab-%:
 
 # Run every row of the mutant table against its test or proof
 mutants:
-	COVERAGE=0 python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) --known "$(KNOWN_SURVIVORS)" --work $(MUTANT_OUT)
+	@start=$$(date +%s); \
+	python3 scripts/mutants.py check && \
+	COVERAGE=0 python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) --known "$(KNOWN_SURVIVORS)" \
+	  --work $(MUTANT_OUT); \
+	status=$$?; \
+	echo "=== mutants: wall time $$(( $$(date +%s) - start )) s with $(MUTANT_JOBS) jobs"; \
+	exit $$status
 
 # Run only the rows proved equivalent with eqy
 MUTANT_PROOF_OUT ?= $(BUILD_DIR)/mutant-proofs
