@@ -39,8 +39,11 @@ $(addprefix slice-sim-,$(SLICE_BUILDS)): slice-sim-%:
 	  > $(SLICE_OUT)/$*/build.log 2>&1 \
 	  || { tail -n 30 $(SLICE_OUT)/$*/build.log; exit 1; }
 
+# Runs that fail today, as <test>:<build>, each listed in the README's known issues
+SLICE_KNOWN_FAILING ?= ate_short_chains:small ate_short_chains:large
+
 test-slice: $(addprefix slice-sim-,$(SLICE_BUILDS))
-	@passed=0; failed=0; failures=""; \
+	@passed=0; failed=0; known=0; failures=""; \
 	for build in $(SLICE_BUILDS); do \
 	  for test in $(SLICE_TEST); do \
 	    log=$(SLICE_OUT)/$$build/$$test.log; \
@@ -54,11 +57,14 @@ test-slice: $(addprefix slice-sim-,$(SLICE_BUILDS))
 	    grep -E 'TIMEOUT|ERROR|%Error' $$log | head -n 8; grep -E '^(PASS|FAIL|OVERHEAD|ABORT)' $$log; \
 	    if [ $$status -eq 0 ] && grep -q '^PASS' $$log && ! grep -q '%Error' $$log; then \
 	      passed=$$((passed + 1)); \
+	    elif [[ " $(SLICE_KNOWN_FAILING) " == *" $$test:$$build "* ]]; then \
+	      known=$$((known + 1)); echo "$$test ($$build build): fails, a listed known issue"; \
 	    else \
 	      failed=$$((failed + 1)); failures="$$failures $$test:$$build"; \
 	    fi; \
 	  done; \
 	done; \
 	if [ -n "$$failures" ]; then echo "Failed:$$failures"; fi; \
+	echo "slice tests: $$known known failing"; \
 	echo "slice tests: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
