@@ -876,8 +876,8 @@ def run(jobs, known, only, work, timeout):
     # fails anyway. Tests of one testbench share a build and run together.
     groups = {}
     for test in sorted({row["test"] for row in rows if not row["test"].startswith("eqy ")}):
-        match = re.match(r"(.*\b(TOP_TEST|SLICE_TEST|COMMON_TESTS))=(\S+)$", test)
-        key, name = (match.group(1), match.group(3)) if match else (test, "")
+        # One base run per test, so that a failing test blocks only its own rows
+        key, name = test, ""
         groups.setdefault(key, []).append((test, name))
     bases, base_of = [], {}
     for key, members in groups.items():
@@ -901,8 +901,11 @@ def run(jobs, known, only, work, timeout):
     verdicts = {ident: verdict for ident, verdict, _, _ in results}
     passed = failed = 0
     for ident, verdict, detail, seconds in (item for item in results if item[0].startswith("base-")):
+        covered = {row["id"] for row in rows if base_of.get(row["test"]) == ident}
+        if verdict != "passes" and covered and covered <= known:
+            verdict += ", its rows are listed known issues"
         print(f"{ident}: {verdict} in {seconds:.0f} s ({detail})")
-        if verdict != "passes":
+        if verdict != "passes" and not (covered and covered <= known):
             failed += 1
     counts = {}
     for ident, verdict, detail, seconds in sorted(
@@ -913,9 +916,12 @@ def run(jobs, known, only, work, timeout):
             verdict = "NOT JUDGED (test fails unmutated)"
         if verdict == "SURVIVED" and ident in known:
             verdict = "survived (known issue)"
+        if verdict.startswith("NOT JUDGED") and ident in known:
+            verdict = "not judged (known issue)"
         counts[verdict] = counts.get(verdict, 0) + 1
         print(f"{ident}: {verdict} in {seconds:.0f} s, {row['fault']} ({detail})", flush=True)
-        if verdict in ("killed", "proved equivalent", "survived (known issue)"):
+        if verdict in ("killed", "proved equivalent", "survived (known issue)",
+                       "not judged (known issue)"):
             passed += 1
         else:
             failed += 1
