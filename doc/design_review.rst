@@ -6,7 +6,7 @@ requirements and the plan. Each finding below was shown with a concrete
 failing case. The table gives the fix now in the design and the test or run
 that covers it. A second review of the plan added the cases R-01 to R-04,
 the review of the pipelined scan enable added DR-13 and DR-14, and the review
-of the physical implementation added DR-16.
+of the physical implementation added DR-15 to DR-19.
 
 .. list-table::
    :header-rows: 1
@@ -169,6 +169,24 @@ of the physical implementation added DR-16.
      - Slice test ``depth_por`` and top-level test ``depth_por``, which check
        the scan cells in every cycle of ``por_n`` and run again at depth 3
        afterwards.
+   * - DR-15
+     - A partition is in mid-shift when ``rst_n`` falls. Inside a hardened
+       slice the warm reset and the guard freeze reach the flops through
+       separate trees and a new boundary flop, so the guard can sample
+       cleared sequencer outputs (``clamp`` 0, ``cg_en`` all ones) before it
+       freezes.
+     - Medium
+     - Each slice synchronizes ``por_n`` and the warm reset itself. The
+       freeze lead (2 cycles) and thaw trail (4 cycles) are constants in
+       ``blh_pkg`` counted at the slice's flops, after the boundary flop on
+       the freeze and the slice's own synchronizer on the release.
+     - The bound checker ``blh_slice_reset_chk`` asserts in every test that
+       the guard is frozen whenever a slice flop is in warm reset, and both
+       margins. Top-level ``reset_warm`` and ``reset_warm_short`` in both
+       builds (``make test-top``). The ``part_release`` proof asserts the
+       margins at the slice flops and fails with either margin one cycle
+       short (``make formal``). The gate-level run of ``reset_warm_short``
+       (``make gls-small``) needs the routed small build and has not run.
    * - DR-16
      - Boundary flops add two cycles to every round trip. After ``rst_n``, a
        safety-manager request in the first cycle after the release reaches a
@@ -194,3 +212,38 @@ of the physical implementation added DR-16.
        write. It checks the shift activity at the partition ports against the
        budget every cycle, and that every ``COUNTED`` read includes each run
        that kept shifting across it.
+   * - DR-17
+     - Large central blocks are cut by size. A path from the fabric's
+       prefetch arbiter into the active table's address mux takes 1.1 ns in
+       each block's budget, 2.2 ns joined, while both blocks report clean.
+     - Medium
+     - Blocks are cut only where both sides of the cut are flops.
+     - ``scripts/pnr_report.py`` checks from each large central block's
+       netlist that every port reaches a flop through buffers only
+       (``make pnr-report``). On the synthesized netlists of today's unit
+       boundaries it fails (scheduler 458, Diag 740, Access 766 and fabric 123
+       port bits, chip-facing ports included), so the cuts are not yet
+       flop-to-port. No large block has been laid out.
+   * - DR-18
+     - The slice was closed with one external budget and no minimum delay.
+       Fabric-to-slice paths of 0.1 ns meet a capture clock delayed by the
+       macro's own tree and fail hold at assembly.
+     - Medium
+     - Every block port has a maximum delay of a third of the period and a
+       minimum delay of a flop's clock-to-output, with the block's clock
+       insertion as source latency (``syn/ports.tcl``).
+     - Hold slack at WC and BC of each routed block (``make pnr-report``).
+       The one routed small slice missed hold at BC by 32.9 ps at its
+       outputs, before the hold margin now in the configuration. The routed
+       small top, which times the joins with the macros, has not been run.
+   * - DR-19
+     - Only ``clk`` was named as the closing clock. A block whose SDC lacks
+       ``tck`` builds no TCK tree, and the TAP shift registers and the
+       falling-edge TDO launch are untimed, yet report zero violations.
+     - Medium
+     - ``clk`` closes at 600 MHz and ``tck`` at 50 MHz in every block that
+       holds Access. The TAP stays in one block with the ``clk`` half of its
+       handshake, whose bundled data has a one-period maximum delay.
+     - ``scripts/pnr_report.py`` fails when a block holding Access reports
+       no ``tck`` slack (``make pnr-report``). No block holding Access has
+       been laid out yet.
