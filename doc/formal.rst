@@ -287,6 +287,68 @@ Inputs are constrained only where the specification rules them out.
        from an earlier handshake holds an abort until the reset timeout, so
        the 59-cycle bound is proved for timeouts up to 5 only.
 
+Central-unit proofs
+-------------------
+
+The central units, the FIFO and the arbiter have harnesses of their own under
+``dv/formal/``. Each has a cover task that reached all of its covers in the
+last run of ``make formal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 20 20
+
+   * - Property
+     - Unit and parameterization
+     - Mode
+     - Harness
+   * - Counted cost never above the enforced budget, admitted unheld cost
+       within it, running sums equal to the per-partition costs, a held
+       run's cost released only after a stopped report received a round
+       trip after the hold
+     - ``blh_scheduler``, small build
+     - Proved, k-induction of length 6
+     - ``sched_budget``
+   * - Active table entries and run words change only by the partition's own
+       snapshot outside its run, the copy is the shadow as it stood at the
+       start, and prefetches return what the snapshot wrote
+     - ``blh_access``, small build
+     - Proved, k-induction of length 4
+     - ``access_snapshot``
+   * - ``PREADY`` and ``PSLVERR`` follow APB4, nothing is accepted in warm
+       reset or freeze, and each transfer reaches the register file once
+     - ``blh_access`` with ``blh_reset_ctrl``, large build
+     - Proved, k-induction of length 6
+     - ``apb``
+   * - Every TAP update gives exactly one core access with its own
+       contents, including one cut by ``trst_n``, and done follows the
+       core's access
+     - ``blh_tap_bridge`` with ``blh_reset_ctrl``, large build, ``tck`` at
+       most a quarter of ``clk`` or stopped
+     - Proved, k-induction of length 24
+     - ``tap_bridge``
+   * - The FIFO loses, duplicates and reorders nothing and never overflows
+     - ``blh_fifo``, 16 entries of 149 bits
+     - Proved, k-induction of length 3
+     - ``fifo``
+   * - Grants are one-hot and only to requesters, and a steady requester is
+       served within 16 grants
+     - ``blh_rr_arb``, 16 requesters
+     - Proved, k-induction of length 2
+     - ``rr_arb``
+   * - The fail log keeps record order and counts every drop once,
+       saturating at FFFFh
+     - ``blh_diag``, large build
+     - Proved, k-induction of length 4
+     - ``fail_log``
+
+The scheduler harness reads the running sums, the hold state and the
+snapshot state through signals of ``blh_scheduler``, and the Access harnesses
+read the APB slave's and the register file's pipeline registers, so a rename
+there needs the same change in the harness. The TAP harness runs the two
+clocks as free inputs through ``dv/formal/tap_bridge/blh_tap_clocks.v``,
+because ``read_slang`` has no global clock.
+
 Concurrent assertions
 ---------------------
 
