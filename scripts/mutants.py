@@ -829,8 +829,11 @@ def run_one(row, work, timeout):
         # Keep the simulator that a pattern rule builds, which make would
         # otherwise delete as an intermediate file, so that its presence
         # tells a build error from a kill.
+        # Empty the known-failing lists, because a run that fails must fail
+        # here whatever the regression forgives.
         command = ["make", "-C", copy, "--eval=.SECONDARY:", "COVERAGE=0", "TOP_PARALLEL=1", "TOP_OPT_FAST=-O0",
-                   f"SLICE_TIMEOUT={limit}", f"TOP_TIMEOUT={limit}", f"TEST_TIMEOUT={limit}"] + \
+                   f"SLICE_TIMEOUT={limit}", f"TOP_TIMEOUT={limit}", f"TEST_TIMEOUT={limit}",
+                   "TOP_KNOWN_FAILING=", "SLICE_KNOWN_FAILING=", "SLICE_UNITS_KNOWN_FAILING="] + \
             re.findall(r"\w+=(?:[\w-]+(?: (?![\w-]+=)[\w-]+)*)|\S+", test)
     print(f"{ident}: running {' '.join(command if proof else command[4:])}{moved}", flush=True)
     start = time.time()
