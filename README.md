@@ -101,9 +101,10 @@ make lint elab test formal mutants
 installs OpenOCD, Icarus Verilog and other Debian packages that are missing,
 and runs that command in three waves that share the cores: `lint` with
 `elab`, then `test` with `formal`, then `mutants`. It prints the processor
-time it used. On eight cores it took 26 minutes of wall time: `lint` 15 s
-and `elab` 78 s together, `test` 636 s with `formal` 145 s beside it, and
-`mutants` 844 s. Every target ends with a line `N passed, N failed`.
+time it used. On eight cores it took 30 minutes of wall time and 192
+minutes of processor time: `lint` 16 s and `elab` 96 s together, `test`
+726 s with `formal` 134 s beside it, and `mutants` 989 s. On two cores it
+would need about 96 minutes. Every target ends with a line `N passed, N failed`.
 
 | Target | What it runs |
 |---|---|
@@ -173,7 +174,7 @@ whose line disappeared are kept in `dv/mutants/retired.tsv`. Top-level, fabric
 and slice-wiring rows run against a top-level test of the small build, and
 the others against their unit or slice test.
 
-| Verdict (`make mutants`, 8 jobs, 844 s) | Rows |
+| Verdict (`make mutants`, 8 jobs, 989 s) | Rows |
 |---|---|
 | Killed | 74 |
 | Proved equivalent with eqy (M22, M29, M48, M56, M65, M81) | 6 |
@@ -181,12 +182,10 @@ the others against their unit or slice test.
 | Not judged because its test fails without the mutant (M69), listed | 1 |
 | Build errors | 0 |
 
-The run in the table was made before M16 and M95 were listed, which it
-counted as two failures, and before the mutant runs emptied the
-known-failing test lists, which let it count M69 as a survivor. Those three
-rows were run again alone afterwards with the same verdicts as in the table.
 Every surviving or unjudged row is named in `KNOWN_SURVIVORS`, so
-`make mutants` reports it without failing.
+`make mutants` reports it without failing. The mutant runs empty the
+known-failing test lists, so a test that fails without the mutant never
+counts as a pass.
 
 ### Code coverage
 
