@@ -124,37 +124,24 @@ module blh_apb_formal
     end
   end
 
-  // Remember the transfer in progress. The master is not reset by the warm
-  // reset, so a transfer runs on across it.
-  always_ff @(posedge clk or negedge por_n) begin
-    if (!por_n) begin
-      in_transfer_q <= 1'b0;
-      write_q <= 1'b0;
-      addr_q <= '0;
-      wdata_q <= '0;
-      strb_q <= '0;
-    end else begin
-      in_transfer_q <= PSEL && !(PENABLE && PREADY);
-      if (PSEL && !PENABLE) begin
-        write_q <= PWRITE;
-        addr_q  <= PADDR;
-        wdata_q <= PWDATA;
-        strb_q  <= PSTRB;
-      end
-    end
-  end
-
   // Drive APB4 as a master does
-  always_comb begin
-    if (started_q) begin
-      if (in_transfer_q) begin
-        assume (PSEL && PENABLE);
-        assume (PWRITE == write_q && PADDR == addr_q && PWDATA == wdata_q && PSTRB == strb_q);
-      end else begin
-        assume (!PENABLE);
-      end
-    end
-  end
+  blh_formal_apb_master apb_master (
+      .clk          (clk),
+      .por_n        (por_n),
+      .started      (started_q),
+      .PSEL         (PSEL),
+      .PENABLE      (PENABLE),
+      .PWRITE       (PWRITE),
+      .PADDR        (PADDR),
+      .PWDATA       (PWDATA),
+      .PSTRB        (PSTRB),
+      .PREADY       (PREADY),
+      .in_transfer_q(in_transfer_q),
+      .write_q      (write_q),
+      .addr_q       (addr_q),
+      .wdata_q      (wdata_q),
+      .strb_q       (strb_q)
+  );
 
   // Hold a snapshot request until it is taken
   always_ff @(posedge clk or negedge por_n) begin
