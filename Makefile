@@ -17,6 +17,7 @@ COMMON_TESTS ?= \
 	blh_ram_1p_tb \
 	blh_ram_1p_tb:large \
 	blh_reset_ctrl_tb \
+	blh_reset_sync_tb \
 	blh_pipe_tb
 
 # Test targets run by make test
@@ -42,7 +43,7 @@ SEED ?= 1
 
 NUM_CORES ?= $(shell nproc)
 # Mutant rows that survive or cannot be judged today, each listed in the README's known issues
-KNOWN_SURVIVORS ?= M27,M37,M40,M68,M69,M72,M73,M78,M84,M86,M94,M95,M103
+KNOWN_SURVIVORS ?= M27,M37,M40,M68,M69,M72,M73,M78,M84,M86,M94,M103
 
 
 # Mutant rows run at once, one a core, each building with two jobs

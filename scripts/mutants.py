@@ -57,7 +57,7 @@ FILE_TESTS = {
     "rtl/common/blh_reset_ctrl.sv": "test-common COMMON_TESTS=blh_reset_ctrl_tb",
     "rtl/common/blh_rr_arb.sv": "test-common COMMON_TESTS=blh_rr_arb_tb",
     "rtl/common/blh_sync.sv": "test-part-seq-small",
-    "rtl/common/blh_reset_sync.sv": "test-top TOP_BUILDS=small TOP_TEST=reset_warm",
+    "rtl/common/blh_reset_sync.sv": "test-common COMMON_TESTS=blh_reset_sync_tb",
     "rtl/diag/": "test-diag-small",
     "rtl/fabric/blh_fabric_record.sv": "test-diag-record-small",
     "rtl/fabric/": "test-fabric-small",
