@@ -9,6 +9,8 @@ class blh_slice_env;
   blh_slice_monitor monitor;
   longint now;
   event ticked;
+  // Cycle at which the testbench watchdog stops the test
+  longint cycle_limit;
 
   // Overhead figures seen by the invariant checker
   int overhead_worst;

@@ -143,12 +143,13 @@ module blh_slice_tb;
   // Run the test named by +TEST under a cycle watchdog
   initial begin
     blh_slice_env env;
-    blh_slice_tests tests;
+    blh_slice_mutant_tests tests;
     string name;
     bit known;
     bit finished;
     if (!$value$plusargs("TEST=%s", name)) name = "bist_runs";
     env = new(vif, PARTITION);
+    env.cycle_limit = TEST_CYCLE_LIMIT;
     tests = new(env);
     blh_slice_log::context_name = name;
     $display("slice test %s: %0d partitions, %0d chains, %0d domains, partition %0d", name,
@@ -165,7 +166,8 @@ module blh_slice_tb;
         finished = 1;
       end
       begin
-        wait (cycle >= TEST_CYCLE_LIMIT);
+        // A test may raise the limit for a run that must stall that long
+        while (cycle < env.cycle_limit) @(posedge clk);
         blh_slice_log::error($sformatf("watchdog: test still running after %0d cycles", cycle));
       end
     join_any
