@@ -44,8 +44,10 @@ class blh_slice_mutant_tests extends blh_slice_tests;
     bit [7:0] first;
     bit switched;
     int unsigned count;
+    int unsigned wrong;
     first = run.entries[0].tp_en;
     switched = 0;
+    wrong = 0;
     cycles_zero = 0;
     cycles_first = 0;
     count = 0;
@@ -56,11 +58,14 @@ class blh_slice_mutant_tests extends blh_slice_tests;
       end else if (vif.tp_en == '0 && !switched) begin
         cycles_zero++;
       end else begin
-        blh_slice_log::error($sformatf(
-                             "tp_en %h before the first shift, only 00 and then interval 0's %h are allowed",
-                             vif.tp_en,
-                             first
-                             ));
+        wrong++;
+        if (wrong <= 4) begin
+          blh_slice_log::error($sformatf(
+                               "tp_en %h before the first shift, only 00 and then interval 0's %h are allowed",
+                               vif.tp_en,
+                               first
+                               ));
+        end
       end
       env.wait_cycles(1);
       count++;
