@@ -132,6 +132,7 @@ class blh_slice_mutant_tests extends blh_slice_tests;
     int unsigned guarded_cycles;
     int unsigned recovering_cycles;
     int unsigned gaps;
+    int unsigned faulted_cycles;
     int unsigned count;
     name = $sformatf("recovery_status_%s", point.name());
     blh_slice_log::context_name = name;
@@ -161,6 +162,7 @@ class blh_slice_mutant_tests extends blh_slice_tests;
     guarded_cycles = 0;
     recovering_cycles = 0;
     gaps = 0;
+    faulted_cycles = 0;
     count = 0;
     while (vif.rst_n && env.monitor.quiesce_fall < 0 && count < 5000) begin
       if (vif.up.status.guarded) guarded_cycles++;
@@ -175,7 +177,7 @@ class blh_slice_mutant_tests extends blh_slice_tests;
                                ));
         end
       end
-      if (vif.up.status.faulted) blh_slice_log::error("slice reports faulted during a recovery");
+      if (vif.up.status.faulted) faulted_cycles++;
       if (!env.fabric.warm_reset_busy()) begin
         knobs = vif.knobs;
         knobs.cg_check_off = 1'b0;
@@ -186,6 +188,10 @@ class blh_slice_mutant_tests extends blh_slice_tests;
     end
     if (env.monitor.quiesce_fall < 0) blh_slice_log::error("recovery never dropped quiesce_req");
     if (recovering_cycles == 0) blh_slice_log::error("status recovering never set");
+    if (faulted_cycles != 0) begin
+      blh_slice_log::error($sformatf(
+                           "slice reports faulted for %0d cycles of a recovery", faulted_cycles));
+    end
     blh_slice_log::info($sformatf(
                         "%s: guarded %0d and recovering %0d of %0d cycles until quiesce_req fell",
                         name,
