@@ -5,6 +5,7 @@ module blh_diag
   import blh_pkg::*;
 (
     input  logic                                        clk,
+    input  logic                                        por_n,
     input  logic                                        rst_n,
     input  blh_record_msg_t                             fabric_diag_record,
     output logic                                        diag_fabric_record_ready,
@@ -284,9 +285,11 @@ module blh_diag
   assign sm_result = result_out_q;
   assign diag_access_result = part_result_q;
 
-  // Hold one fault report per partition
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // Hold one fault report per partition. The slots are on por_n alone,
+  // because a report that the safety manager has not taken must survive a
+  // warm reset. It is offered again once the reset ends.
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
       report_valid_q <= '0;
       report_code_q <= '0;
       report_interval_q <= '0;

@@ -182,6 +182,7 @@ module blh_lbist
   // Diagnosis and fail log
   blh_diag u_diag (
       .clk                      (clk),
+      .por_n                    (por_n),
       .rst_n                    (reset_core_rst_n),
       .fabric_diag_record       (fabric_diag_record),
       .diag_fabric_record_ready (diag_fabric_record_ready),

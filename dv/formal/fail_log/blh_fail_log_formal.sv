@@ -50,6 +50,7 @@ module blh_fail_log_formal
 
   blh_diag u_diag (
       .clk                      (clk),
+      .por_n                    (rst_n),
       .rst_n                    (rst_n),
       .fabric_diag_record       (fabric_diag_record),
       .diag_fabric_record_ready (diag_fabric_record_ready),

@@ -77,6 +77,20 @@ class diag_env;
     end
   endfunction
 
+  // Warm reset, waiting fault reports survive it
+  function void clear_warm();
+    bit [P-1:0] kept;
+    logic [3:0] kept_code[P];
+    logic [3:0] kept_interval[P];
+    kept = report_expected;
+    kept_code = report_code;
+    kept_interval = report_interval;
+    clear();
+    report_expected = kept;
+    report_code = kept_code;
+    report_interval = kept_interval;
+  endfunction
+
   function void fail(string text);
     $display("ERROR: [%0d] %s", cycle, text);
     errors++;

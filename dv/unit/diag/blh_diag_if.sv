@@ -7,6 +7,7 @@ interface blh_diag_if
     input logic clk
 );
 
+  logic por_n;
   logic rst_n;
   blh_record_msg_t record;
   logic record_ready;

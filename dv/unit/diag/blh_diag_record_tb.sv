@@ -94,6 +94,7 @@ module blh_diag_record_tb;
 
   blh_diag u_diag (
       .clk                      (clk),
+      .por_n                    (rst_n),
       .rst_n                    (rst_n),
       .fabric_diag_record       (fabric_record),
       .diag_fabric_record_ready (record_ready),

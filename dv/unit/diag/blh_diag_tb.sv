@@ -22,6 +22,7 @@ module blh_diag_tb;
 
   blh_diag dut (
       .clk                      (clk),
+      .por_n                    (vif.por_n),
       .rst_n                    (vif.rst_n),
       .fabric_diag_record       (vif.record),
       .diag_fabric_record_ready (vif.record_ready),
@@ -101,6 +102,7 @@ module blh_diag_tb;
 
   task automatic reset_all();
     running = 0;
+    vif.por_n <= 1'b0;
     vif.rst_n <= 1'b0;
     vif.record <= '0;
     vif.sched_end <= '0;
@@ -109,6 +111,31 @@ module blh_diag_tb;
     vif.irq_clear <= '0;
     cycles(4);
     env.clear();
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      if (env.slices[p].rerun == diag_slice::RERUN_WANTED) begin
+        env.slices[p].abandoned++;
+      end
+      env.slices[p].outbox.delete();
+      env.slices[p].rerun  = diag_slice::RERUN_NONE;
+      env.slices[p].status = '0;
+    end
+    vif.por_n <= 1'b1;
+    vif.rst_n <= 1'b1;
+    cycles(FABRIC_STAGES + 2);
+    running = 1;
+  endtask
+
+  // Warm reset alone, with por_n high
+  task automatic warm_reset();
+    running = 0;
+    vif.rst_n <= 1'b0;
+    vif.record <= '0;
+    vif.sched_end <= '0;
+    vif.fault_ready <= 1'b0;
+    vif.log_pop <= 1'b0;
+    vif.irq_clear <= '0;
+    cycles(4);
+    env.clear_warm();
     for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
       if (env.slices[p].rerun == diag_slice::RERUN_WANTED) begin
         env.slices[p].abandoned++;
@@ -218,6 +245,21 @@ module blh_diag_tb;
     env.knobs.pop_percent = 40;
     cycles(3000);
     drain("after reset");
+
+    $display("[%0d] fault reports waiting across a warm reset", env.cycle);
+    env.knobs.fault_ready_percent = 0;
+    env.knobs.end_percent = 3;
+    cycles(3000);
+    $display("[%0d] %0d reports waiting at the reset", env.cycle, $countones(env.report_expected));
+    if ($countones(env.report_expected) < 2) begin
+      env.fail("fewer than two fault reports were waiting at the warm reset");
+    end
+    warm_reset();
+    cycles(200);
+    env.knobs.fault_ready_percent = 20;
+    env.knobs.end_percent = 1;
+    cycles(3000);
+    drain("reports across a warm reset");
 
     $display("[%0d] dropped count saturates", env.cycle);
     env.knobs.drop_percent = 100;
