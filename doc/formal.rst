@@ -315,8 +315,10 @@ last run of ``make formal``.
      - ``blh_access``, small build
      - Proved, k-induction of length 4
      - ``access_snapshot``
-   * - ``PREADY`` and ``PSLVERR`` follow APB4, nothing is accepted in warm
-       reset or freeze, and each transfer reaches the register file once
+   * - ``PREADY`` and ``PSLVERR`` follow APB4, nothing is taken in warm
+       reset or freeze, ``PREADY`` is low in warm reset, and each transfer
+       reaches the register file once and completes before the reset asserts
+       or after it, counted across warm resets
      - ``blh_access`` with ``blh_reset_ctrl``, large build
      - Proved, k-induction of length 6
      - ``apb``
@@ -353,7 +355,10 @@ Concurrent assertions
 ---------------------
 
 Each property is also written as SVA in its bound checker. The checker
-versions reset with the warm reset, so they differ where noted.
+versions reset with the warm reset, so they differ where noted. The APB
+checks in ``blh_access_chk`` that a transfer is taken once and completes
+with its fixed waits reset with ``por_n`` only, so a transfer cut by a warm
+reset fails them.
 
 .. list-table::
    :header-rows: 1

@@ -378,8 +378,9 @@ task watch_freeze();
       end
     end
 
-    // No APB transfer completes while frozen
-    if (env.apb.vif.PSEL && env.apb.vif.PENABLE && env.apb.vif.PREADY) begin
+    // No APB transfer completes from the internal reset until the thaw. One
+    // taken before the freeze may complete in the frozen cycles before it.
+    if (now >= warm_fall + 5 && env.apb.vif.PSEL && env.apb.vif.PENABLE && env.apb.vif.PREADY) begin
       freeze_error($sformatf("PREADY high %0d cycles after rst_n fell", now - warm_fall));
     end
     if (env.apb.vif.PSEL && env.apb.vif.PENABLE) apb_held_cycles++;

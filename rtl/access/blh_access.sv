@@ -98,7 +98,6 @@ module blh_access
   blh_apb_slave u_apb (
       .clk            (clk),
       .rst_n          (rst_n),
-      .guard_freeze   (guard_freeze),
       .PSEL           (PSEL),
       .PENABLE        (PENABLE),
       .PWRITE         (PWRITE),

@@ -7,7 +7,6 @@ module blh_apb_slave
 (
     input logic clk,
     input logic rst_n,
-    input logic guard_freeze,
 
     // APB4
     input  logic                PSEL,
@@ -101,8 +100,13 @@ module blh_apb_slave
 
   assign apb_decode = decode_q;
 
+  // Complete a granted transfer even while the guard is frozen. The register
+  // file grants nothing once the freeze is up, and the core reset follows the
+  // freeze late enough for a read granted just before it to return, so every
+  // transfer either lands and completes before the reset or is carried out
+  // once after it.
   assign read_done = read_rsp.valid && !read_rsp.tap;
-  assign PREADY = !guard_freeze && (write_done_q || read_done);
+  assign PREADY = write_done_q || read_done;
   assign transfer_end = access_phase && PREADY;
 
   always_ff @(posedge clk or negedge rst_n) begin

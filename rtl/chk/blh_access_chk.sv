@@ -106,8 +106,11 @@ module blh_access_chk
   apb_ready_in_access_phase :
   assert property (@(posedge clk) disable iff (reset_active) PREADY |-> PSEL && PENABLE);
 
-  apb_ready_low_in_freeze :
-  assert property (@(posedge clk) disable iff (reset_active) guard_freeze |-> !PREADY);
+  apb_ready_low_in_reset :
+  assert property (@(posedge clk) disable iff (power_on_active) !rst_n |-> !PREADY);
+
+  apb_no_grant_in_freeze :
+  assert property (@(posedge clk) disable iff (reset_active) guard_freeze |-> !apb_grant);
 
   // Every access phase follows a setup phase
   apb_setup_before_access :
@@ -127,10 +130,9 @@ module blh_access_chk
       apb_req.write == PWRITE && apb_req.addr == PADDR && apb_req.wdata == PWDATA &&
       apb_req.strb == PSTRB);
 
-  // One grant per transfer. A transfer cut by the warm reset is granted again
-  // after it, so the flag follows the same reset.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // One grant per transfer, across warm resets as well
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
       apb_landed_q <= 1'b0;
     end else if (apb_grant) begin
       apb_landed_q <= 1'b1;
@@ -140,19 +142,19 @@ module blh_access_chk
   end
 
   apb_transfer_lands_once :
-  assert property (@(posedge clk) disable iff (reset_active) apb_grant |-> !apb_landed_q);
+  assert property (@(posedge clk) disable iff (power_on_active) apb_grant |-> !apb_landed_q);
 
   apb_ready_after_landing :
-  assert property (@(posedge clk) disable iff (reset_active) PREADY |-> apb_landed_q);
+  assert property (@(posedge clk) disable iff (power_on_active) PREADY |-> apb_landed_q);
 
-  // Fixed waits after the grant
+  // Fixed waits after the grant, which a warm reset never cuts
   apb_write_one_wait :
-  assert property (@(posedge clk) disable iff (reset_active)
-      PSEL && PENABLE && PWRITE && apb_grant |=> PREADY || guard_freeze);
+  assert property (@(posedge clk) disable iff (power_on_active)
+      PSEL && PENABLE && PWRITE && apb_grant |=> PREADY);
 
   apb_read_two_waits :
-  assert property (@(posedge clk) disable iff (reset_active)
-      PSEL && PENABLE && !PWRITE && apb_grant |=> !PREADY ##1 (PREADY || guard_freeze));
+  assert property (@(posedge clk) disable iff (power_on_active)
+      PSEL && PENABLE && !PWRITE && apb_grant |=> !PREADY ##1 PREADY);
 
   // Nothing reaches the snapshot's shadow state while it copies
   snapshot_holds_apb :

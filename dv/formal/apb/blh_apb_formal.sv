@@ -26,6 +26,9 @@ module blh_apb_formal
     input blh_part_result_t  [NUM_PARTITIONS-1:0] diag_access_result
 );
 
+  localparam logic [2:0] RESET_RUN = 3'b001;
+  localparam logic [2:0] RESET_FREEZE = 3'b011;
+
   logic guard_freeze;
   logic core_rst_n;
   logic [DATA_W-1:0] PRDATA;
@@ -58,6 +61,8 @@ module blh_apb_formal
   logic apb_landing;
   logic frozen_q;
   logic fresh_q;
+  logic apb_read_q1;
+  logic apb_read_q2;
 
   blh_reset_ctrl u_reset_ctrl (
       .clk         (clk),
@@ -160,11 +165,15 @@ module blh_apb_formal
     end
   end
 
-  // Count what the transfer wrote or read since the last core reset
+  // Name the APB reads in the register file pipeline
+  assign apb_read_q1 = u_access.u_regfile.read_valid_q1 && !u_access.u_regfile.read_tap_q1;
+  assign apb_read_q2 = u_access.u_regfile.read_rsp_q2.valid && !u_access.u_regfile.read_rsp_q2.tap;
+
+  // Count what the transfer wrote or read, across warm resets
   assign apb_landing = u_access.apb_grant;
 
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
       landed_q <= 1'b0;
     end else if (PSEL && !PENABLE) begin
       landed_q <= 1'b0;
@@ -188,11 +197,12 @@ module blh_apb_formal
     end
   end
 
-  // Nothing is accepted while the logic behind the port is in reset
+  // Nothing is accepted while the logic behind the port is in reset. A
+  // transfer granted before the freeze completes inside the freeze lead.
   always_comb begin
     if (started_q) begin
       if (PREADY) begin
-        assert (core_rst_n && !guard_freeze);
+        assert (core_rst_n);
       end
       if (apb_landing) begin
         assert (core_rst_n && !guard_freeze);
@@ -201,8 +211,23 @@ module blh_apb_formal
   end
 
   // Each transfer reaches the register file exactly once, with its own
-  // address, data and strobes
+  // address, data and strobes, and completes with no reset in between
   always_comb begin
+    if (started_q) begin
+      if (landed_q && in_transfer_q) begin
+        assert (core_rst_n && u_access.u_apb.issued_q);
+      end
+      if (u_reset_ctrl.state_q != RESET_RUN) begin
+        assert (guard_freeze);
+      end
+      if (u_access.u_apb.issued_q && core_rst_n) begin
+        assert (u_access.u_apb.write_done_q || apb_read_q1 || apb_read_q2);
+        if (u_reset_ctrl.state_q != RESET_RUN) begin
+          assert (u_reset_ctrl.state_q == RESET_FREEZE && u_reset_ctrl.count_q == '0);
+          assert (apb_read_q2 && !u_access.u_apb.write_done_q);
+        end
+      end
+    end
     if (started_q && core_rst_n) begin
       if (apb_landing) begin
         assert (in_transfer_q && PSEL && PENABLE);

@@ -2196,6 +2196,147 @@ package access_tb_pkg;
       end
     endtask
 
+    // Run one APB write or read and start a warm reset a set number of cycles
+    // after its setup phase. Sample the port just after each falling edge, so
+    // a reset driven on that edge is already seen.
+    task automatic apb_across_warm_reset(bit write, bit [15:0] addr, bit [31:0] data, int offset,
+                                         output int phase, output bit frozen,
+                                         output bit [31:0] rdata, output bit error);
+      bit setup_driven;
+      int reset_phase;
+      setup_driven = 0;
+      reset_phase = 0;
+      fork
+        begin
+          apb.idle_then_setup(write, addr, data, 4'hF, 1);
+          setup_driven = 1;
+          @(negedge vif.clk);
+          #(100ps);
+          vif.PENABLE = 1;
+          while (!vif.PREADY) begin
+            @(negedge vif.clk);
+            #(100ps);
+          end
+          phase = reset_phase;
+          frozen = vif.guard_freeze;
+          rdata = vif.PRDATA;
+          error = vif.PSLVERR;
+          @(negedge vif.clk);
+          vif.PSEL = 0;
+          vif.PENABLE = 0;
+        end
+        begin
+          wait (setup_driven);
+          repeat (offset) @(negedge vif.clk);
+          vif.guard_freeze = 1;
+          repeat (2) @(negedge vif.clk);
+          vif.rst_n = 0;
+          reset_phase = 1;
+          repeat (4) @(negedge vif.clk);
+          vif.rst_n = 1;
+          reset_phase = 2;
+          repeat (4) @(negedge vif.clk);
+          vif.guard_freeze = 0;
+        end
+      join
+      repeat (4) @(negedge vif.clk);
+    endtask
+
+    // Warm reset swept across an APB table commit, a command and a read.
+    // Each transfer completes before the reset with its effect kept, or after
+    // it against the reset state, never both.
+    task automatic test_apb_warm_reset_sweep(int offsets);
+      bit [ENTRY_BITS-1:0] old_entry;
+      bit [ENTRY_BITS-1:0] new_entry;
+      bit [31:0] command;
+      bit [31:0] rdata;
+      bit [31:0] expected_data;
+      bit error;
+      bit expected_error;
+      bit frozen;
+      bit known;
+      int phase;
+      int partition;
+      int entry;
+      int done_early;
+      int done_late;
+      int in_freeze;
+      $display("[access] warm reset swept across APB transfers");
+      done_early = 0;
+      done_late = 0;
+      in_freeze = 0;
+      partition = 0;
+      for (int offset = 0; offset < offsets; offset++) begin
+        for (int kind = 0; kind < 3; kind++) begin
+          clear_seen();
+
+          // Stage the entry, or give the read a value the reset changes
+          entry = offset % 16;
+          old_entry = random_entry();
+          new_entry = ~old_entry;
+          command = 32'(1) << (offset % NUM_PARTITIONS);
+          case (kind)
+            0: begin
+              apb_commit_entry(partition, entry, old_entry, "APB sweep setup");
+              for (int part = 0; part < 4; part++) begin
+                apb_write_checked(a_table(partition, entry, part), new_entry[32*part+:32], 4'hF,
+                                  "APB sweep staging");
+              end
+            end
+            2: apb_write_checked(A_BUDGET, 32'h0000_1357, 4'hF, "APB sweep setup");
+            default: ;
+          endcase
+
+          // Send the transfer across the reset
+          case (kind)
+            0: apb_across_warm_reset(1, a_table(partition, entry, 4), new_entry[128+:32], offset,
+                                     phase, frozen, rdata, error);
+            1: apb_across_warm_reset(1, A_CMD_START, command, offset, phase, frozen, rdata, error);
+            default: apb_across_warm_reset(0, A_BUDGET, 0, offset, phase, frozen, rdata, error);
+          endcase
+          check(phase != 1, $sformatf("APB sweep offset %0d kind %0d: PREADY in the core reset",
+                                      offset, kind));
+          if (phase == 0) begin
+            done_early++;
+            if (frozen) in_freeze++;
+          end else begin
+            done_late++;
+            model.warm_reset();
+          end
+
+          // Predict the transfer from the state it ran against
+          case (kind)
+            0: expected_error = model.write(MASTER_APB, a_table(partition, entry, 4),
+                                            new_entry[128+:32], 4'hF);
+            1: expected_error = model.write(MASTER_APB, A_CMD_START, command, 4'hF);
+            default: begin
+              expected_error = model.read(A_BUDGET, expected_data, known);
+              check(rdata == expected_data, $sformatf(
+                    "APB sweep offset %0d: BUDGET read %h in phase %0d, expected %h",
+                    offset, rdata, phase, expected_data));
+            end
+          endcase
+          if (phase == 0) model.warm_reset();
+          check(error == expected_error, $sformatf(
+                "APB sweep offset %0d kind %0d: PSLVERR %0d, expected %0d, phase %0d",
+                offset, kind, error, expected_error, phase));
+
+          // Check the effect landed exactly once
+          check_pulses($sformatf("APB sweep offset %0d kind %0d", offset, kind));
+          if (kind == 0) begin
+            for (int part = 0; part < 5; part++) begin
+              apb_read_checked(a_table(partition, entry, part), $sformatf(
+                               "APB sweep offset %0d commit", offset));
+            end
+          end
+          apb_read_checked(A_BUDGET, "APB sweep budget");
+        end
+      end
+      $display("[access] %0d swept transfers done before the reset (%0d in the freeze), %0d after",
+               done_early, in_freeze, done_late);
+      check(in_freeze > 0 && done_late > 0, "APB sweep missed the last cycles before the freeze");
+    endtask
+
     // Warm reset swept across one TAP command write, cycle by cycle
     task automatic test_tap_warm_reset_sweep(int offsets);
       bit [49:0] status;
@@ -2390,6 +2531,7 @@ package access_tb_pkg;
       test_mixed(16);
       test_warm_reset();
       test_commit_after_reset();
+      test_apb_warm_reset_sweep(8);
       test_tap_reset();
       test_tap_warm_reset_edge();
       test_tap_unfreeze_edges();
