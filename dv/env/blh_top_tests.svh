@@ -75,6 +75,7 @@ class blh_top_tests;
         if (!handled) dispatch_tap(handled);
         if (!handled) dispatch_cov(handled);
         if (!handled) dispatch_dr16(handled);
+        if (!handled) dispatch_access(handled);
         if (!handled) blh_top_log::error($sformatf("no test named %s", name));
       end
     endcase
@@ -306,4 +307,5 @@ class blh_top_tests;
   `include "blh_top_tests_tap.svh"
   `include "blh_top_tests_cov.svh"
   `include "blh_top_tests_dr16.svh"
+  `include "blh_top_tests_access.svh"
 endclass

@@ -482,15 +482,37 @@ task pin_status_in_reset();
   blh_top_log::check("TAP update in warm reset: busy", status[3], 0);
 endtask
 
+// Cycles from rst_n rising to the thaw at the latest, and the abort bound
+// that restarts there
+localparam int unsigned WARM_THAW_CYCLES = 9;
+localparam int unsigned RECOVERY_RESET_BOUND = 64;
+
 // Check the exit order at the ports from the warm reset until the recovery ends
 task watch_recovery_exit(int unsigned p);
   longint unsigned last_scan = env.part_vif.scan_en[p] ? env.cycle() : 0;
   bit reset_q = env.part_vif.reset_req[p];
   bit reset_seen = reset_q;
+  bit done_since_rise = 0;
   while (!exit_watch_stop[p]) begin
     env.wait_cycles(1);
     if (env.part_vif.scan_en[p]) last_scan = env.cycle();
+    if (warm_rose && env.part_vif.reset_done[p]) done_since_rise = 1;
+
+    // Recovery raises the reset within the restarted bound after the thaw
+    if (warm_rose && !reset_seen && !done_since_rise &&
+        env.cycle() > warm_rise + WARM_THAW_CYCLES + RECOVERY_RESET_BOUND) begin
+      blh_top_log::error($sformatf(
+                         "partition %0d: no reset_req %0d cycles after rst_n rose in recovery",
+                         p,
+                         env.cycle() - warm_rise
+                         ));
+      reset_seen = 1;
+    end
     if (env.part_vif.reset_req[p] && !reset_q) begin
+      if (warm_rose && !done_since_rise) begin
+        blh_top_log::info($sformatf("partition %0d: recovery raised reset_req %0d cycles after rst_n rose",
+                                    p, env.cycle() - warm_rise));
+      end
       if (env.part_vif.scan_en[p] || env.cycle() - last_scan < 5 || env.part_vif.tp_en[p] != '0)
       begin
         blh_top_log::error($sformatf(
