@@ -81,7 +81,7 @@ of the physical implementation added DR-15 to DR-19.
      - Medium
      - A partition whose previous report has not been taken is not admitted
        again.
-     - Fault ready held low over repeated failing runs in ``make test-sched``, ``make test-diag`` and the top-level test ``diag_multi``, which also holds it low in stretches while every partition fails. Fault ready held low for random stretches while failing, aborted and refused runs end, with every report matched once, in ``random_traffic`` in ``make test-top`` (both builds, four seeds).
+     - Fault ready held low over repeated failing runs in ``make test-sched``, ``make test-diag`` and the top-level test ``diag_multi``, which also holds it low in stretches while every partition fails. ``make test-diag`` also holds it low across a warm reset and checks that every report waiting at the reset arrives once afterwards. Fault ready held low for random stretches while failing, aborted and refused runs end, with every report matched once, in ``random_traffic`` in ``make test-top`` (both builds, four seeds).
    * - DR-09
      - Sixteen slices with short intervals each needed three table reads per
        interval through one port and stalled about 27 cycles per boundary.

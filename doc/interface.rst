@@ -78,12 +78,15 @@ whole frozen period:
 * an out-of-service partition keeps ``clamp``, ``reset_req``,
   ``quiesce_req``, ``scan_en`` and ``tp_en`` at their frozen values and has
   every ``cg_en`` bit forced to 0, so no domain clock runs on scan state,
-* ``PREADY`` is low for any APB access and the TAP reports core-in-reset.
+* an APB transfer that the register file has not taken waits with
+  ``PREADY`` low, and the TAP reports core in reset (see `Register
+  access`_).
 
 While the internal warm reset is asserted, ``sm_done``, ``sm_fault_valid``,
 ``irq``, every ``ate_out_valid`` and every ``ate_in_ready`` are 0. A run end
 or an ATE beat in the frozen cycles before the internal reset is the last
-one of that run.
+one of that run. A fault report that has not been taken is kept through the
+reset and offered again after it (see `Fault reports`_).
 
 After release, the partition sequencer of every out-of-service partition
 starts in recovery. Recovery never raises a request whose acknowledge is
@@ -97,7 +100,8 @@ ends with ``sm_done`` and result RECOVERED and a fault report, because the
 run it ended has no requester left. A partition whose faulted flag was set
 before the warm reset stays faulted. While a partition is recovering or
 faulted, no run is admitted to it. Every other register, the scheduler state
-and the fail log return to their reset values.
+and the fail log return to their reset values. The interval tables and the
+waiting fault reports are kept.
 
 Slices and the round trip
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -231,6 +235,16 @@ raises ``reset_done`` once reset has taken effect in every domain, the block
 lowers ``reset_req``, and the partition lowers ``reset_done`` once it is out
 of reset. The partition must keep every domain in reset while ``reset_req``
 is high.
+
+As an integration rule, a partition raises ``reset_done`` only while
+``reset_req`` is high, never for a reset of its own that the block did not
+request. The block cannot check this, and the proof that a partition returns
+to mission mode only through a complete reset handshake assumes it. A
+``reset_done`` that is already high when the block is about to raise
+``reset_req`` makes it wait for ``reset_done`` to fall, and a wait that
+expires ends the run with RESET_TIMEOUT and leaves the partition faulted (see
+`Timeouts`_). At any other time the outcome of a spontaneous ``reset_done`` is
+not specified.
 
 Clock pulses
 ~~~~~~~~~~~~
@@ -573,10 +587,19 @@ The report stream holds at most one report per partition. A partition whose
 report has not yet been taken is not admitted again, so no report is lost or
 overwritten. Among waiting reports the order is free, and so is the order of two run
 ends of different partitions in one cycle. ``sm_fault_valid``
-holds with its fields until ``sm_fault_ready`` is high. A report still
-waiting when the internal warm reset asserts is lost with the rest of Diag's
-state. Only a partition that is out of service at the reset reports again,
-through its recovery.
+holds with its fields until ``sm_fault_ready`` is high.
+
+The waiting reports are reset by ``por_n`` only. A report that has not been
+taken when the internal warm reset asserts is withdrawn while the reset is
+asserted (``sm_fault_valid`` low) and offered again after it with the same
+partition, code and interval, so every report is taken exactly once. A
+report taken in the last cycle before the reset is not offered again. The
+partition stays ineligible for admission until its report has been taken,
+through the reset as well. A partition with a waiting report is in service
+or faulted, and neither starts a recovery after the reset, so a kept report
+never meets a RECOVERED report of the same partition.
+``IRQ_STATUS.fault`` is cleared by the reset and is not set again by a kept
+report. ``por_n`` discards every waiting report.
 
 Scheduler
 ---------
@@ -605,11 +628,10 @@ write to it changes only later runs. ``PART_COST.prio`` is read live, for
 holds and resumes as well as for admissions.
 
 After the internal warm reset releases, the scheduler admits nothing for a
-fabric round trip plus two cycles, where the round trip is twice the fabric
-stages of the build plus two (6 cycles in the small build and 8 in the large
-build). Slice status that crossed the fabric before the reset is never
-trusted, so a request taken in the first cycle after release does not reach a
-guarded or recovering partition. Requests taken during that time stay pending.
+round trip (see `Builds`_) plus two cycles, which is 6 cycles in the small
+build and 8 in the large build. Slice status that crossed the fabric before
+the reset is never trusted, so a request taken in the first cycle after
+release does not reach a guarded or recovering partition. Requests taken during that time stay pending.
 
 Budget
 ~~~~~~
@@ -702,7 +724,12 @@ domains may differ by one shift.
 
 The 64-cycle bound counts ``clk`` cycles from the first cycle the abort input
 is high (or from the ``CMD_ABORT`` write's completion) to the cycle in which
-the port shows the stated values.
+the port shows the stated values. If a warm reset freezes the guard of an
+out-of-service partition before then, the bound restarts when the guard
+thaws. The run then ends through
+recovery with RECOVERED, and recovery raises ``reset_req`` within 64 cycles
+of the thaw unless ``reset_done`` is still high from before the reset.
+The thaw comes at most 9 cycles after ``rst_n`` rises (see `Warm reset`_).
 
 An abort from ``sm_abort`` reaches the slice's clock controller in the 4th
 cycle after the abort input in the small build and the 5th in the large
@@ -769,10 +796,10 @@ The snapshot ends with a configuration error when any of these holds:
   this partition with its enable set.
 
 A configuration error is reported ahead of a CRC error. While the snapshot
-copies, APB and TAP accesses to the shadow table or to that partition's
-window wait (``PREADY`` low on APB). Every other access goes on. A write to a
-partition's window or table while it is running lands in the shadow copy and
-reaches its next run. The slice's run registers and its region of the active
+copies, APB and TAP accesses to the table space (8000h and up, mapped or
+not) or to that partition's window wait (``PREADY`` low on APB). Every other
+access goes on. A write to a partition's window or table while it is running
+lands in the shadow copy and reaches its next run. The slice's run registers and its region of the active
 table change only through that partition's own snapshot.
 
 Register access
@@ -781,17 +808,30 @@ Register access
 Both masters see one register space through one register-file port. The APB
 takes exactly two wait states for a read and one for a write (``PREADY`` high
 in the third and second access cycle), except while a snapshot holds the
-access off, after which the same waits apply. A transfer whose setup phase
-falls while the internal warm reset is asserted takes one more wait state.
+access off, after which the same waits apply.
 
-A transfer that has not completed when the guard freezes for a warm reset
-is carried out again after the reset, against the state the reset left, and
-its ``PREADY``, ``PRDATA`` and ``PSLVERR`` come from that second execution.
-A write granted in the last cycle before the freeze has then taken effect
-twice. The reset clears every register and both staging registers, so the
-repeated write acts on reset values, and a repeated table commit finds its
-staging empty and is refused although the first commit has already written
-the entry.
+A warm reset never splits a transfer. The register file takes no transfer
+from the cycle the guard freezes until it thaws, and a transfer is either
+carried out and completed before the internal reset or carried out once after
+it:
+
+* A transfer that the register file took before the freeze completes with
+  its normal waits in the frozen cycles before the internal reset asserts.
+  Its effect then meets the reset like that of any earlier write. A register
+  write is cleared by the reset, and a committed table entry is kept.
+* A transfer that it had not taken, or whose setup phase falls in the
+  freeze or the reset, waits with ``PREADY`` low until the guard thaws. It
+  is taken as the guard thaws and carried out once against the state that
+  the reset left, with ``PREADY`` one cycle after it is taken for a write
+  and two cycles after for a read. A table commit carried out this way finds
+  its master's staging register empty, so it is refused with ``PSLVERR`` and
+  the entry keeps its earlier contents.
+
+``PREADY`` is never high from the cycle the internal reset asserts until the
+guard thaws. When ``rst_n`` stays low for at least 6 cycles, a transfer whose
+``PREADY`` comes while ``rst_n`` is still low was therefore carried out before
+the reset, and one whose ``PREADY`` comes after ``rst_n`` rises was carried
+out after it.
 
 ``PSLVERR`` is 1 for an unmapped address, a write to a read-only register, a
 write refused by the lock, a partial-strobe write to a table word, a mismatched table commit, and
@@ -819,7 +859,9 @@ staged before. A write to the control part commits the entry into the shadow
 table when all four other parts are staged for that entry, and is refused
 otherwise. Either way the staging register then empties. APB and TAP stage
 independently, so their part writes may interleave, even in one cycle. Table
-writes need all four strobes. Reads return the committed shadow contents.
+writes need all four strobes. A write to any part with fewer strobes is
+refused and leaves the staging register as it was, even on ``CONTROL``.
+Reads return the committed shadow contents.
 
 Lock
 ~~~~
