@@ -1,9 +1,10 @@
-// Top-level tests of aborts at the result deadline
+// Top-level tests of late aborts and of a fault report across a warm reset
 
 task dispatch_access(output bit handled);
   handled = 1;
   case (name)
     "abort_deadline": abort_deadline();
+    "reset_warm_report": reset_warm_report();
     default: handled = 0;
   endcase
 endtask
@@ -190,4 +191,106 @@ task abort_deadline();
                               CMD_ABORT_LEAD));
   deadline_sweep(run, 0, expected);
   deadline_sweep(run, 1, expected);
+endtask
+
+// Fields of the report on the port, in the agent's terms
+function bit report_on_port(int unsigned p, int unsigned code, int unsigned interval);
+  return env.sm.vif.fault_valid && env.sm.vif.fault_partition == p &&
+      env.sm.vif.fault_code == code && env.sm.vif.fault_interval == interval;
+endfunction
+
+// A fault report not taken when rst_n asserts is offered again after the
+// reset and taken once, and the partition runs again only after that
+task reset_warm_report();
+  blh_top_run run;
+  blh_top_done_t done;
+  blh_top_report_t report;
+  bit seen;
+  bit offered;
+  int unsigned expected;
+  int unsigned interval;
+  int unsigned p = GENERIC_PART;
+  bit [31:0] word;
+
+  // Fail one run and leave its report waiting
+  program_globals();
+  run = generic_run(p, 2, 1, 2, 2, 0);
+  run.golden_flip[1] = 1'b1;
+  run.compute();
+  expected = run.model.outcome(run.expected_crc);
+  interval = run.model.lowest_fail();
+  blh_top_log::check("model result of the failing run", expected, MODEL_FAIL);
+  env.program_config(run);
+  env.program_table(run);
+  env.sm.ready_percent = 0;
+  env.arm(run, 0);
+  env.sm.request(p);
+  env.wait_done(p, 40_000, done, seen);
+  if (seen) blh_top_log::check("result of the failing run", done.result, expected);
+  env.wait_released(p);
+  env.disarm(p);
+  offered = 0;
+  for (int unsigned waited = 0; waited < 200 && !offered; waited++) begin
+    env.wait_cycles(1);
+    offered = report_on_port(p, expected, interval);
+  end
+  if (!offered) blh_top_log::error("the fault report was never offered before the reset");
+  blh_top_log::info($sformatf("partition %0d: report code %0d interval %0d waiting, rst_n next",
+                              p, expected, interval));
+
+  // Request again while the report waits; it must not start
+  env.sm.request(p);
+  env.wait_cycles(60);
+  env.apb.read(blh_top_regs::RUNNING, word);
+  blh_top_log::check("RUNNING while the report waits", word[p], 0);
+
+  // Warm reset with every partition in service
+  expect_recover = '0;
+  expect_faulted = '0;
+  expect_scan_state = '0;
+  warm_assert();
+  env.wait_cycles(20);
+  warm_release();
+  wait (freeze_watch_done);
+
+  // The same report comes back and is taken once
+  offered = 0;
+  for (int unsigned waited = 0; waited < 200 && !offered; waited++) begin
+    env.wait_cycles(1);
+    offered = report_on_port(p, expected, interval);
+  end
+  if (!offered) blh_top_log::error("the waiting fault report was lost with the warm reset");
+  env.apb.read(blh_top_regs::window(p, blh_top_regs::STATUS), word);
+  blh_top_log::check("STATUS.running while the report waits after the reset", word[1], 0);
+  env.sm.reports.delete();
+  env.sm.ready_percent = 100;
+  env.wait_report(p, 200, report, seen);
+  if (!seen) begin
+    blh_top_log::error("no fault report taken after the warm reset");
+  end else begin
+    blh_top_log::check("fault code after the warm reset", report.code, expected);
+    blh_top_log::check("fault interval after the warm reset", report.interval, interval);
+  end
+  env.wait_cycles(200);
+  if (env.sm.take_report(p, report)) begin
+    blh_top_log::error($sformatf("second fault report code %0d after the warm reset",
+                                 report.code));
+  end
+  blh_top_log::info("the kept report was taken once");
+  env.sm.ready_percent = 50;
+
+  // The partition is admitted again and fails the same way. The reset
+  // cleared EXPECTED_CRC but kept the table, so only the CRC is written.
+  program_globals();
+  env.program_config(run);
+  env.apb.write(blh_top_regs::window(p, blh_top_regs::EXPECTED_CRC), run.expected_crc);
+  env.arm(run, 0);
+  env.sm.request(p);
+  env.wait_done(p, 40_000, done, seen);
+  if (seen) blh_top_log::check("result of the run after the reset", done.result, expected);
+  env.wait_released(p);
+  env.disarm(p);
+  env.wait_report(p, 4000, report, seen);
+  if (!seen) blh_top_log::error("no fault report for the run after the reset");
+  else blh_top_log::check("fault code of the run after the reset", report.code, expected);
 endtask
