@@ -53,7 +53,8 @@ por_n    Resets the whole block, including the partition guard. All
          for as long as it is asserted, so no partition leaves a power-on
          reset holding scan state.
 rst_n    Warm reset of everything in the ``clk`` domain except the
-         partition guard. See `Warm reset`_.
+         partition guard, the waiting fault reports and the ``clk`` half
+         of the TAP handshake. See `Warm reset`_.
 trst_n   Resets the TAP controller and the TAP status only. An access
          in flight is still carried out. See `TAP`_.
 ======== =============================================================
