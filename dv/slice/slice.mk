@@ -11,6 +11,9 @@
 
 include dv/coverage/coverage.mk
 
+# Run recipes in bash, which the known-failing match needs when this file is used alone
+SHELL := /bin/bash
+
 SLICE_TESTS := bist_runs divider_ratios capture_pulses masks_weights_hold dr01_defect \
 	overhead abort_states warm_reset_states timeouts ate_run x_source hold_boundary \
 	depth_bist depth_overhead depth_abort depth_warm_reset depth_por abort_windows hold_at_start \
@@ -40,7 +43,7 @@ $(addprefix slice-sim-,$(SLICE_BUILDS)): slice-sim-%:
 	  || { tail -n 30 $(SLICE_OUT)/$*/build.log; exit 1; }
 
 # Runs that fail today, as <test>:<build>, each listed in the README's known issues
-SLICE_KNOWN_FAILING ?= ate_short_chains:small ate_short_chains:large
+SLICE_KNOWN_FAILING ?=
 
 test-slice: $(addprefix slice-sim-,$(SLICE_BUILDS))
 	@passed=0; failed=0; known=0; failures=""; \

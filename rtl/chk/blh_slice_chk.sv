@@ -25,6 +25,9 @@ module blh_slice_chk
     input blh_slice_up_t                          slice_fabric_up,
     input blh_slice_down_t                        fabric_slice_down,
     input logic                                   decomp_fifo_room,
+    input logic                                   mask_take,
+    input logic                                   mask_full,
+    input logic                                   mask_claimed,
     input logic                                   seq_scan_abort,
     input logic                                   record_load,
     input logic                                   record_push_ready,
@@ -223,6 +226,10 @@ module blh_slice_chk
   // ATE words within the credits, never into a full buffer
   ate_in_has_room :
   assert property (fabric_slice_down.ate_in.valid |-> decomp_fifo_room);
+
+  // A pattern mask is taken whole, by the load that claimed it
+  ate_mask_take_whole :
+  assert property (mask_take |-> mask_full && mask_claimed);
 
   ate_in_within_credits :
   assert property (int'(in_credits_q) <= int'(ATE_FIFO_DEPTH));

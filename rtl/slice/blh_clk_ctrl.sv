@@ -27,6 +27,7 @@ module blh_clk_ctrl
     input  logic                [NUM_CHANNELS-1:0]      decomp_clk_in_data,
     output logic                                        clk_decomp_in_pop,
     input  logic                                        decomp_clk_mask_ready,
+    output logic                                        clk_decomp_mask_claim,
     input  logic                                        decomp_clk_out_room,
     output logic                                        clk_decomp_out_take,
     output logic                [             2:0]      clk_decomp_out_cancel,
@@ -274,6 +275,7 @@ module blh_clk_ctrl
   assign head_pop = (first_step && step_fire) || (seq_clk_ctrl.stop && head_valid);
   assign clk_decomp_in_pop = step_fire && cfg_ate && !source.flush;
   assign clk_decomp_out_take = step_fire && cfg_ate && step_unload;
+  assign clk_decomp_mask_claim = step_fire && cfg_ate && first_step && response_live;
 
   // Capture trains, each domain from its own stagger and edges
   always_comb begin

@@ -17,6 +17,7 @@ module blh_decomp
     output logic          [NUM_CHANNELS-1:0] decomp_clk_in_data,
     input  logic                             clk_decomp_in_pop,
     output logic                             decomp_clk_mask_ready,
+    input  logic                             clk_decomp_mask_claim,
     output logic                             decomp_clk_out_room,
     input  logic                             clk_decomp_out_take,
     input  logic          [             2:0] clk_decomp_out_cancel,
@@ -50,6 +51,7 @@ module blh_decomp
   logic [NUM_CHAINS+MASK_JOIN_W-1:0] mask_joined;
   logic [NUM_CHAINS+MASK_JOIN_W-1:0] mask_shifted;
   logic mask_full_q;
+  logic mask_claimed_q;
   logic mask_pop;
   logic data_pop;
   logic discard_pop;
@@ -165,7 +167,22 @@ module blh_decomp
     end
   end
 
-  assign decomp_clk_mask_ready = mask_full_q;
+  // Hide a full mask once a load has claimed it, because the compactor takes
+  // it only at that load's first unload sample. A flush right behind a short
+  // load would otherwise claim it again and sample the next mask half built.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_claimed_q <= 1'b0;
+    end else if (run_begin) begin
+      mask_claimed_q <= 1'b0;
+    end else if (clk_decomp_mask_claim) begin
+      mask_claimed_q <= 1'b1;
+    end else if (comp_decomp_mask_take) begin
+      mask_claimed_q <= 1'b0;
+    end
+  end
+
+  assign decomp_clk_mask_ready = mask_full_q && !mask_claimed_q;
   assign decomp_comp_mask = mask_shift_q;
 
   // Output room, one credit per word the fabric can hold. Words cancelled by

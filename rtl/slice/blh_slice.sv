@@ -70,6 +70,7 @@ module blh_slice
   logic [NUM_CHANNELS-1:0] decomp_clk_in_data;
   logic clk_decomp_in_pop;
   logic decomp_clk_mask_ready;
+  logic clk_decomp_mask_claim;
   logic decomp_clk_out_room;
   logic clk_decomp_out_take;
   logic [2:0] clk_decomp_out_cancel;
@@ -258,6 +259,7 @@ module blh_slice
       .decomp_clk_in_data   (decomp_clk_in_data),
       .clk_decomp_in_pop    (clk_decomp_in_pop),
       .decomp_clk_mask_ready(decomp_clk_mask_ready),
+      .clk_decomp_mask_claim(clk_decomp_mask_claim),
       .decomp_clk_out_room  (decomp_clk_out_room),
       .clk_decomp_out_take  (clk_decomp_out_take),
       .clk_decomp_out_cancel(clk_decomp_out_cancel),
@@ -310,6 +312,7 @@ module blh_slice
       .decomp_clk_in_data     (decomp_clk_in_data),
       .clk_decomp_in_pop      (clk_decomp_in_pop),
       .decomp_clk_mask_ready  (decomp_clk_mask_ready),
+      .clk_decomp_mask_claim  (clk_decomp_mask_claim),
       .decomp_clk_out_room    (decomp_clk_out_room),
       .clk_decomp_out_take    (clk_decomp_out_take),
       .clk_decomp_out_cancel  (clk_decomp_out_cancel),

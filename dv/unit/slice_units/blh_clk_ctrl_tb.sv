@@ -101,6 +101,7 @@ module blh_clk_ctrl_tb;
       .decomp_clk_in_data   ('0),
       .clk_decomp_in_pop    (),
       .decomp_clk_mask_ready(1'b1),
+      .clk_decomp_mask_claim(),
       .decomp_clk_out_room  (1'b1),
       .clk_decomp_out_take  (),
       .clk_decomp_out_cancel(),
