@@ -130,7 +130,7 @@ module blh_slice_ate_tb;
     down.table_rsp.valid <= 1'b0;
     down.ate_in.valid <= 1'b0;
     down.ate_out_credit <= 1'b0;
-    if (up.prefetch.valid) begin
+    if (rst_n && up.prefetch.valid) begin
       fork
         begin
           automatic int entry = int'(up.prefetch.entry);

@@ -127,12 +127,13 @@ module blh_slice_smoke_tb;
     end
   endtask
 
-  // Central side: table replies, record credits and rerun grants
+  // Central side: table replies, record credits and rerun grants. Like the
+  // fabric, it takes nothing from the slice while rst_n is low.
   always @(posedge clk) begin
     down.table_rsp.valid <= 1'b0;
     down.ctrl.record_credit <= 1'b0;
     down.ctrl.rerun_grant <= 1'b0;
-    if (up.prefetch.valid) begin
+    if (rst_n && up.prefetch.valid) begin
       fork
         begin
           automatic int entry = int'(up.prefetch.entry);
@@ -140,17 +141,17 @@ module blh_slice_smoke_tb;
         end
       join_none
     end
-    if (up.status.stopped && down.ctrl.hold) stopped_seen = 1'b1;
-    if (up.status.record_dropped) begin
+    if (rst_n && up.status.stopped && down.ctrl.hold) stopped_seen = 1'b1;
+    if (rst_n && up.status.record_dropped) begin
       dropped_seen = 1'b1;
 
       // Return the credit of a record the full log gave up on
       if (!credit_enable) down.ctrl.record_credit <= 1'b1;
     end
-    if (up.status.rerun_active) rerun_seen = 1'b1;
+    if (rst_n && up.status.rerun_active) rerun_seen = 1'b1;
     if (hold_enable && (cycle % 97 == 0)) down.ctrl.hold <= 1'b1;
     if (cycle % 97 == 20 + scenario) down.ctrl.hold <= 1'b0;
-    if (up.record.valid) begin
+    if (rst_n && up.record.valid) begin
       records.push_back(up.record.record);
       if (credit_enable)
         fork
@@ -160,7 +161,7 @@ module blh_slice_smoke_tb;
           end
         join_none
     end
-    if (up.status.rerun_req && !up.status.rerun_active && !down.ctrl.rerun_grant
+    if (rst_n && up.status.rerun_req && !up.status.rerun_active && !down.ctrl.rerun_grant
         && (cycle % 16 == 0)) begin
       down.ctrl.rerun_grant <= 1'b1;
     end

@@ -110,12 +110,16 @@ module blh_slice_stream_tb;
     end
   endtask
 
-  // Central side: table replies and record credits after fixed latencies
+  // Central side: table replies and record credits after fixed latencies.
+  // It takes nothing from the slice while rst_n is low, because the fabric
+  // and the central units are in reset with the slice, and a slice flop that
+  // saw no falling reset edge still shows its start value until the first
+  // clock edge.
   always @(posedge clk) begin
     down.table_rsp.valid <= 1'b0;
     down.ctrl.record_credit <= 1'b0;
     down.ctrl.rerun_grant <= 1'b0;
-    if (up.prefetch.valid) begin
+    if (rst_n && up.prefetch.valid) begin
       fork
         begin
           automatic int entry = int'(up.prefetch.entry);
@@ -123,7 +127,7 @@ module blh_slice_stream_tb;
         end
       join_none
     end
-    if (up.record.valid) begin
+    if (rst_n && up.record.valid) begin
       records.push_back(up.record.record);
       fork
         begin
@@ -132,7 +136,7 @@ module blh_slice_stream_tb;
         end
       join_none
     end
-    if (up.status.rerun_req && !up.status.rerun_active && !down.ctrl.rerun_grant) begin
+    if (rst_n && up.status.rerun_req && !up.status.rerun_active && !down.ctrl.rerun_grant) begin
       down.ctrl.rerun_grant <= 1'b1;
     end
   end

@@ -33,7 +33,7 @@ SLICE_UNITS_SRC = rtl/blh_pkg.sv \
 SLICE_UNITS_TB_SRC = +incdir+dv/unit/slice_units -f dv/model/blh_model.f
 
 # Runs that fail today, as <build>-<testbench>, each listed in the README's known issues
-SLICE_UNITS_KNOWN_FAILING ?= small-blh_slice_stream_tb large-blh_slice_stream_tb
+SLICE_UNITS_KNOWN_FAILING ?=
 
 SLICE_UNITS_TARGETS := $(foreach build,$(SLICE_UNITS_BUILDS),\
 	$(addprefix test-slice-units-$(build)-,$(SLICE_UNITS_TESTS)))
