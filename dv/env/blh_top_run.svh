@@ -127,6 +127,13 @@ class blh_top_run;
       value.stagger[d] = 4'(cfg.stagger[d]);
       value.ratio[d]   = 2'(cfg.ratio_code[d]);
     end
+
+    // Free the loads after the first failing compare from exact timing
+    if (model != null && model.fail_bitmap != '0) begin
+      int unsigned loads = 1;
+      for (int unsigned k = 0; k <= model.lowest_fail(); k++) loads += entries[k].patterns;
+      value.record_load = TB_LOAD_W'(loads);
+    end
     return value;
   endfunction
 

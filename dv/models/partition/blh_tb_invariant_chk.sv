@@ -228,6 +228,7 @@ module blh_tb_invariant_chk
   longint tc_q;
   longint next_shift_q;
   int unsigned shifts_q;
+  int unsigned loads_q;
   int unsigned fall_shifts_q;
   int unsigned seen_q[NUM_DOMAINS];
   longint expected_q[NUM_DOMAINS][MAX_PULSES];
@@ -264,6 +265,7 @@ module blh_tb_invariant_chk
       exit_q = 1'b0;
       next_known_q = 1'b0;
       shifts_q = 0;
+      loads_q = 0;
       fall_shifts_q = 0;
       overhead_valid <= 1'b0;
       plan_errors    <= 0;
@@ -275,6 +277,7 @@ module blh_tb_invariant_chk
         exit_q = 1'b0;
         next_known_q = 1'b0;
         shifts_q = 0;
+        loads_q = 0;
       end else if (reset_req || exit_q) begin
         if (!exit_q && window_q && !window_pulsed_q && (fall_shifts_q % int'(cfg.chain_len)) != 0)
         begin
@@ -287,6 +290,7 @@ module blh_tb_invariant_chk
       end else begin
         longint now;
         int unsigned max_ratio;
+        bit record_wait;
         now = longint'(cycle);
         max_ratio = 1;
         for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
@@ -392,7 +396,11 @@ module blh_tb_invariant_chk
                        now - last_shift_q, cfg.divider);
             end
           end else if (next_known_q) begin
-            if (now < next_shift_q || (cfg_strict && now != next_shift_q)) begin
+            // Let a load start late once an interval record may be waiting,
+            // because the slice holds each pattern boundary until the fail
+            // log has taken the record
+            record_wait = (cfg.record_load != '0) && (loads_q >= int'(cfg.record_load));
+            if (now < next_shift_q || (cfg_strict && !record_wait && now != next_shift_q)) begin
               plan_errors <= plan_errors + 1;
               $display("%t ERROR %s: first shift of a load in cycle %0d, expected %0d", $realtime,
                        NAME, now, next_shift_q);
@@ -401,6 +409,7 @@ module blh_tb_invariant_chk
             overhead <= int'(now - last_shift_q) - int'(cfg.divider);
             expected_overhead <= int'(next_shift_q - last_shift_q) - int'(cfg.divider);
           end
+          if (shifts_q == 0) loads_q = loads_q + 1;
           shifts_q = shifts_q + 1;
           last_shift_q = now;
           next_known_q = 1'b0;

@@ -10,6 +10,8 @@ package blh_tb_part_pkg;
   localparam int unsigned MISSION_BUS_W = 32;
   localparam int unsigned DEFECT_SLOTS = 4;
   localparam int unsigned SE_STAGES_MAX = 3;
+  // Loads of a run: up to 65,536 patterns and the flush
+  localparam int unsigned TB_LOAD_W = 17;
 
   // Partition kinds behind the shell
   localparam int unsigned KIND_GENERIC = 0;
@@ -54,6 +56,9 @@ package blh_tb_part_pkg;
     logic [NUM_DOMAINS-1:0][3:0] stagger;
     logic [NUM_DOMAINS-1:0][1:0] ratio;
     logic [1:0] se_depth;
+    // First load, counted from 0, that may start late because an interval
+    // record waits for the fail log, 0 when the run sends none
+    logic [TB_LOAD_W-1:0] record_load;
   } blh_tb_timing_cfg_t;
 
   // Handshake responder that answers after two cycles
