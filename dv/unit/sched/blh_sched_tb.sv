@@ -61,6 +61,7 @@ module blh_sched_tb;
   assign vif.slice_ctrl   = down_q[FABRIC_STAGES-1];
 
   sched_test test;
+  sched_rerequest_case rerequest;
   longint unsigned cycle_limit;
   longint unsigned cycles;
 
@@ -99,6 +100,7 @@ module blh_sched_tb;
     $display("scheduler unit test: %0d partitions, fabric stages %0d, seed %0d", NUM_PARTITIONS,
              FABRIC_STAGES, seed);
     test = new(vif);
+    rerequest = new(test);
     vif.rst_n = 1'b0;
     vif.cfg = '0;
     test.run_agents();
@@ -163,6 +165,8 @@ module blh_sched_tb;
     test.repriced_end();
     test.default_config();
     test.abort_behind_busy_end();
+    test.default_config();
+    rerequest.run();
 
     failures = error_count();
     $display("directed checks: %0d, cycles: %0d", test.checks, cycles);

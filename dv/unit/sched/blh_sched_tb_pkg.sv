@@ -354,5 +354,6 @@ package blh_sched_tb_pkg;
 
   `include "blh_sched_scoreboard.svh"
   `include "blh_sched_test.svh"
+  `include "blh_sched_rerequest.svh"
 
 endpackage

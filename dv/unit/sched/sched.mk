@@ -25,6 +25,7 @@ SCHED_TB = dv/unit/sched/blh_sched_model_pkg.sv \
 SCHED_TB_DEPS = $(SCHED_TB) \
 	dv/unit/sched/blh_sched_scoreboard.svh \
 	dv/unit/sched/blh_sched_test.svh \
+	dv/unit/sched/blh_sched_rerequest.svh \
 	dv/model/blh_sched_model.svh
 
 SCHED_FLAGS = --binary --timing --assert -Wall -Wno-lint -Wno-style \
