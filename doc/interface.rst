@@ -88,6 +88,10 @@ While the internal warm reset is asserted, ``sm_done``, ``sm_fault_valid``,
 or an ATE beat in the frozen cycles before the internal reset is the last
 one of that run. A fault report that has not been taken is kept through the
 reset and offered again after it (see `Fault reports`_).
+``sm_test_req`` and ``sm_abort`` are not sampled while the
+internal warm reset is asserted. A request or abort that is high only at the
+first two rising edges of ``clk`` after ``rst_n`` rises is therefore lost,
+and one that is still high at the fourth edge is taken.
 
 After release, the partition sequencer of every out-of-service partition
 starts in recovery. Recovery never raises a request whose acknowledge is

@@ -76,6 +76,7 @@ class blh_top_tests;
         if (!handled) dispatch_cov(handled);
         if (!handled) dispatch_dr16(handled);
         if (!handled) dispatch_access(handled);
+        if (!handled) dispatch_reset_inputs(handled);
         if (!handled) blh_top_log::error($sformatf("no test named %s", name));
       end
     endcase
@@ -308,4 +309,5 @@ class blh_top_tests;
   `include "blh_top_tests_cov.svh"
   `include "blh_top_tests_dr16.svh"
   `include "blh_top_tests_access.svh"
+  `include "blh_top_tests_reset_inputs.svh"
 endclass

@@ -7,7 +7,7 @@ TOP_TESTS_ATE := ate_abort ate_groups ate_concurrent ate_random
 TOP_TESTS_DIAG := diag_rerun diag_log_full diag_multi dr09_boundaries
 TOP_TESTS_RANDOM := random_traffic_s1 random_traffic_s2 random_traffic_s3 random_traffic_s4
 TOP_TESTS_RESET := reset_por reset_warm reset_warm_faulted reset_trst reset_warm_short \
-	reset_warm_snapshot
+	reset_warm_snapshot reset_warm_sm_inputs
 TOP_TESTS_TAP := tap_regs tap_trst_stop
 TOP_TESTS_COV := apb_tap_same_cycle tap_pause cov_configs abort_sweep quiesce_timeouts budget_held \
 	fault_intervals
