@@ -182,6 +182,11 @@ the others against their unit or slice test.
 | Not judged because its test fails without the mutant (M69), listed | 1 |
 | Build errors | 0 |
 
+Since that run, M37 and M40 have been proved equivalent with eqy, and M86 and
+M103 are killed by new tests (`reset_warm_sm_inputs` and the scheduler unit
+test's re-request case). Each of the four was judged alone with
+`scripts/mutants.py run --only`, with its test passing unmutated.
+
 Every surviving or unjudged row is named in `KNOWN_SURVIVORS`, so
 `make mutants` reports it without failing. The mutant runs empty the
 known-failing test lists, so a test that fails without the mutant never
@@ -318,29 +323,27 @@ load.
   signature. The cause is not known. It is listed in
   `SLICE_UNITS_KNOWN_FAILING`.
 - Mutant rows that survive: M27 (waived, a reset value of 1 on the PRPG's
-  stage-1 step flag acts only while both registers it joins hold 0), M37
-  (the CRC term register is read only after a valid load, and eqy cannot
-  prove it because a cut point stays free), M40 (the snapshot's read-done
-  flag is cleared before it is read, and eqy cannot step the blackboxed
-  RAM), M68 (`tp_en` taken from an empty command queue before the first
-  capture, which no test observes), M72 (the exit's scan-enable settle one
-  cycle longer, which no test measures exactly), M73 (the recovering flag
-  moved onto faulted is not seen by `warm_reset_states`), M78 (the drain no
+  stage-1 step flag acts only while both registers it joins hold 0), M68
+  (`tp_en` taken from an empty command queue before the first capture,
+  which no test observes), M72 (the exit's scan-enable settle one cycle
+  longer, which no test measures exactly), M73 (the recovering flag moved
+  onto faulted is not seen by `warm_reset_states`), M78 (the drain no
   longer waits for the last MISR result in flight, missed by
-  `dr01_defect`), M84 (the slice's run register reset value, overwritten by
-  every snapshot before use, too large for eqy in the time spent), M86 (the
-  scheduler on the raw warm reset, which `reset_warm_snapshot` does not
-  catch) M94 (the rerun limit one cycle late, which `dr01_defect` does
-  not reach), M16 (the one-eighth weight made an OR of its first term, which
+  `dr01_defect`), M84 (the slice's run registers reset to all ones), M94
+  (the rerun limit one cycle late, which `dr01_defect` does not reach), M16
+  (the one-eighth weight made an OR of its first term, which
   `masks_weights_hold` does not reach since the row was pointed at that
-  test), M95 (a reset synchronizer's second stage reset to 1, so the slice's
-  reset releases two edges early, which no test measures at the slice's
-  flops) and M103 (the re-request class compare reversed in the
-  scheduler's request intake, which the scheduler unit test does not catch).
-  Each was tried twice except M16, M95 and M103, which survived only in the
-  last run and were tried once. They are listed in `KNOWN_SURVIVORS`, which
-  counts fourteen rows with M69, against the requirement of at most two
-  waivers.
+  test) and M95 (a reset synchronizer's second stage reset to 1, so the
+  slice's reset releases two edges early, which no test measures at the
+  slice's flops). M84 cannot be killed by a test at the top, because every
+  start of a slice follows a snapshot of its partition, which writes every
+  run register, and no unit reads them outside a run. It is not equivalent
+  at the slice's own ports, where a start without a snapshot would run on
+  the reset values, so a proof needs Access, the scheduler, the fabric and
+  the slice together, which is beyond eqy here. Each row was tried twice
+  except M16 and M95, which survived only in the last run and were tried
+  once. They are listed in `KNOWN_SURVIVORS`, which counts ten rows with
+  M69, against the requirement of at most two waivers.
 - An APB transfer that has not completed when the guard freezes for a warm
   reset is carried out again after the reset. A write granted in the last
   cycle before the freeze therefore takes effect twice, and a repeated table
