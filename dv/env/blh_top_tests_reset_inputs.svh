@@ -58,32 +58,32 @@ task reset_warm_sm_inputs();
 
   env.apb.strict_waits = 0;
   env.sm.ready_percent = 100;
-  sm_quiesce_watch_on = 1;
+  sm_quiesce_watch_on  = 1;
   fork
     sm_watch_quiesce(p);
   join_none
 
   // Request only at the edges inside the internal reset
   for (int unsigned length = 1; length <= SM_EDGES_IN_RESET; length++) begin
-    blh_top_log::info($sformatf("sm_test_req high at the first %0d edges after rst_n rises",
-                                length));
+    blh_top_log::info($sformatf("sm_test_req high at the first %0d edges after rst_n rises", length
+                      ));
     sm_request_at_release(p, 1, length);
-    env.apb.read_check(blh_top_regs::PENDING, 0, '1,
-                       $sformatf("PENDING after a request at the first %0d edges", length));
-    env.apb.read_check(blh_top_regs::RUNNING, 0, '1,
-                       $sformatf("RUNNING after a request at the first %0d edges", length));
+    env.apb.read_check(blh_top_regs::PENDING, 0, '1, $sformatf(
+                       "PENDING after a request at the first %0d edges", length));
+    env.apb.read_check(blh_top_regs::RUNNING, 0, '1, $sformatf(
+                       "RUNNING after a request at the first %0d edges", length));
     env.wait_cycles(1500);
     check_no_done(p, "for a request seen only inside the internal warm reset");
     if (sm_quiesce_rose) begin
-      blh_top_log::error($sformatf(
-                         "partition %0d quiesced for a request seen only inside the internal warm reset",
-                         p));
+      blh_top_log::error(
+          $sformatf(
+          "partition %0d quiesced for a request seen only inside the internal warm reset", p));
     end
   end
 
   // Request at the first edge past the internal reset
-  blh_top_log::info($sformatf("sm_test_req high at edge %0d after rst_n rises",
-                              SM_FIRST_LIVE_EDGE));
+  blh_top_log::info($sformatf("sm_test_req high at edge %0d after rst_n rises", SM_FIRST_LIVE_EDGE
+                    ));
   sm_request_at_release(p, SM_FIRST_LIVE_EDGE, 1);
   env.apb.read(blh_top_regs::PENDING, pending);
   env.apb.read(blh_top_regs::RUNNING, running);

@@ -43,7 +43,7 @@ class sched_rerequest_case;
       sm_request[2][FIRST] = 1'b1;
       command[late].start[FIRST] = 1'b1;
     end else begin
-      command[3].start[FIRST] = 1'b1;
+      command[3].start[FIRST]   = 1'b1;
       sm_request[late-1][FIRST] = 1'b1;
     end
 
@@ -60,8 +60,8 @@ class sched_rerequest_case;
     int unsigned waited;
     admissions[0] = test.scoreboard.admissions[FIRST];
     admissions[1] = test.scoreboard.admissions[SECOND];
-    test.expect_true(vif.status.pending[FIRST] && vif.status.pending[SECOND],
-                     {label, ": both partitions pending while passed over"});
+    test.expect_true(vif.status.pending[FIRST] && vif.status.pending[SECOND], {
+                     label, ": both partitions pending while passed over"});
     vif.cfg.update_mask <= '0;
     waited = 0;
     while ((test.scoreboard.admissions[FIRST] == admissions[0]) &&
@@ -69,10 +69,10 @@ class sched_rerequest_case;
       test.cycles(1);
       waited++;
     end
-    test.expect_true(test.scoreboard.admissions[FIRST] == admissions[0] + 1,
-                     {label, ": safety-manager request admitted first"});
-    test.expect_true(test.scoreboard.admissions[SECOND] == admissions[1],
-                     {label, ": software request of higher priority waits"});
+    test.expect_true(test.scoreboard.admissions[FIRST] == admissions[0] + 1, {
+                     label, ": safety-manager request admitted first"});
+    test.expect_true(test.scoreboard.admissions[SECOND] == admissions[1], {
+                     label, ": software request of higher priority waits"});
   endtask
 
   // Run every order of the two classes at several gaps
