@@ -798,6 +798,32 @@ def binary_for(test):
     return None
 
 
+def kill_session(session):
+    """Stop every process of a session. eqy runs make and each sby in a process
+    group of its own, so stopping the run's first group would leave them running."""
+    for _ in range(3):
+        found = False
+        for entry in os.listdir("/proc"):
+            if not entry.isdigit():
+                continue
+            try:
+                with open(f"/proc/{entry}/stat") as handle:
+                    stat = handle.read()
+            except OSError:
+                continue
+            fields = stat[stat.rfind(")") + 2:].split()
+            if fields[0] == "Z" or int(fields[3]) != session:
+                continue
+            found = True
+            try:
+                os.kill(int(entry), signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+        if not found:
+            return
+        time.sleep(0.2)
+
+
 def run_one(row, work, timeout):
     """Apply one row to a copy and run its test; a failing test kills it."""
     ident, path, old, new, test = row["id"], row["file"], row["old"], row["new"], row["test"]
@@ -846,7 +872,7 @@ def run_one(row, work, timeout):
         status = process.returncode
     except subprocess.TimeoutExpired:
         # Stop the whole run, simulator included, not only make
-        os.killpg(process.pid, signal.SIGKILL)
+        kill_session(process.pid)
         output, _ = process.communicate()
         status = None
     seconds = time.time() - start
