@@ -52,6 +52,17 @@ PNR_REPORT_BLOCKS ?= slice-small small slice-large $(addprefix central-large-,$(
 pnr-report: pnr-check-flow
 	python3 scripts/pnr_report.py --work $(PNR_OUT) --flow-home $(FLOW_HOME) $(PNR_REPORT_BLOCKS)
 
+# Synthesize the large central blocks one at a time, then check their size
+# and that every cut between them is flop-to-port
+.PHONY: synth-central-large
+synth-central-large: pnr-check-flow
+	@for unit in $(LARGE_CENTRAL_UNITS); do \
+	  echo "=== synthesis large build: blh_$$unit"; \
+	  $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/large/blh_$$unit/config.mk synth || exit 1; \
+	done
+	python3 scripts/pnr_report.py --synth --work $(PNR_OUT) --flow-home $(FLOW_HOME) \
+	  $(addprefix central-large-,$(LARGE_CENTRAL_UNITS))
+
 # Run top-level tests on the routed small netlist in Icarus, from X
 GLS_OUT ?= $(BUILD_DIR)/gls/small
 GLS_TESTS ?= bist_e2e reset_warm_short
