@@ -22,6 +22,16 @@ package blh_pkg;
   // One way from a central flop to the first slice logic, fabric stages and boundary flop
   localparam int unsigned FABRIC_ONE_WAY = FABRIC_ROUND_TRIP / 2;
 
+  // Between two central units the sender drives the port from a flop and the receiver
+  // registers it before any logic, so every crossing takes the receiver's input flop
+  localparam int unsigned UNIT_PORT_STAGES = 1;
+
+  // A request and its answer across one unit port, each leaving a flop and taking an input flop
+  localparam int unsigned UNIT_ROUND_TRIP = 2 * (1 + UNIT_PORT_STAGES);
+
+  // Central unit to slice and back, up to the central unit's logic behind its status input flop
+  localparam int unsigned CENTRAL_ROUND_TRIP = FABRIC_ROUND_TRIP + UNIT_PORT_STAGES;
+
   // Warm reset margins at the slice's flops, and the counts at the reset controller that give
   // them. The controller's freeze flop leads its count by the cycle that the slice's boundary
   // flop takes, and the release reaches the slice flops through the slice's own synchronizer.
@@ -51,6 +61,9 @@ package blh_pkg;
   // push and pop after its word left, and the FIFO needs a power-of-two depth.
   localparam int unsigned ATE_FIFO_DEPTH = 2 ** $clog2(FABRIC_ROUND_TRIP + 2);
   localparam int unsigned LOG_DEPTH = 16;
+  // Table read requests that the fabric may have in flight to Access. A credit comes back a
+  // unit-port round trip plus a queue push and pop after its request left.
+  localparam int unsigned TABLE_REQ_DEPTH = 2 ** $clog2(UNIT_ROUND_TRIP + 2);
   localparam int unsigned SE_DEPTH_W = 2;
   localparam int unsigned SE_DEPTH_MAX = 3;
 

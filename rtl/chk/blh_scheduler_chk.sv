@@ -5,30 +5,30 @@ module blh_scheduler_chk
   import blh_pkg::*;
   import blh_sched_pkg::*;
 (
-    input logic                                             clk,
-    input logic                                             rst_n,
-    input logic          [      BUDGET_W-1:0]               budget,
-    input logic          [      BUDGET_W-1:0]               counted_sum_q,
-    input logic          [      BUDGET_W-1:0]               unheld_sum_q,
-    input logic          [      BUDGET_W-1:0]               enforced_q,
-    input logic          [NUM_PARTITIONS-1:0]               counted_q,
-    input logic          [NUM_PARTITIONS-1:0]               held_q,
-    input logic          [NUM_PARTITIONS-1:0]               admitted_q,
-    input logic          [NUM_PARTITIONS-1:0][  COST_W-1:0] cost_q,
-    input logic          [NUM_PARTITIONS-1:0]               admit_go,
-    input logic          [NUM_PARTITIONS-1:0]               resume_go,
-    input logic          [NUM_PARTITIONS-1:0]               start_q,
-    input logic          [NUM_PARTITIONS-1:0]               hold_stop_release,
-    input logic          [NUM_PARTITIONS-1:0]               stopped,
-    input logic          [NUM_PARTITIONS-1:0]               started_q,
-    input logic          [NUM_PARTITIONS-1:0][SETTLE_W-1:0] hold_settle_q,
-    input snap_state_e                                      snap_state_q,
-    input logic          [        PART_W-1:0]               snap_part_q,
-    input logic                                             status_fresh,
-    input blh_snap_req_t                                    snap_req,
-    input logic                                             snap_ready,
-    input logic                                             diag_end_valid,
-    input blh_result_e                                      diag_end_result
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic        [      BUDGET_W-1:0]               budget,
+    input logic        [      BUDGET_W-1:0]               counted_sum_q,
+    input logic        [      BUDGET_W-1:0]               unheld_sum_q,
+    input logic        [      BUDGET_W-1:0]               enforced_q,
+    input logic        [NUM_PARTITIONS-1:0]               counted_q,
+    input logic        [NUM_PARTITIONS-1:0]               held_q,
+    input logic        [NUM_PARTITIONS-1:0]               admitted_q,
+    input logic        [NUM_PARTITIONS-1:0][  COST_W-1:0] cost_q,
+    input logic        [NUM_PARTITIONS-1:0]               admit_go,
+    input logic        [NUM_PARTITIONS-1:0]               resume_go,
+    input logic        [NUM_PARTITIONS-1:0]               start_q,
+    input logic        [NUM_PARTITIONS-1:0]               hold_stop_release,
+    input logic        [NUM_PARTITIONS-1:0]               stopped,
+    input logic        [NUM_PARTITIONS-1:0]               started_q,
+    input logic        [NUM_PARTITIONS-1:0][SETTLE_W-1:0] hold_settle_q,
+    input snap_state_e                                    snap_state_q,
+    input logic        [        PART_W-1:0]               snap_part_q,
+    input logic                                           status_fresh,
+    input logic                                           snap_req_valid,
+    input logic                                           snap_taken,
+    input logic                                           diag_end_valid,
+    input blh_result_e                                    diag_end_result
 );
 
   localparam int unsigned P = NUM_PARTITIONS;
@@ -187,9 +187,12 @@ module blh_scheduler_chk
   assert property (snap_state_q != SNAP_IDLE |->
       admitted_q[snap_part_q] && !started_q[snap_part_q]);
 
-  // Snapshot request held until accepted
+  // Snapshot request held until taken, and follows the request state
   snap_request_held :
-  assert property (snap_req.valid && !snap_ready |=> snap_req.valid && $stable(snap_req.partition));
+  assert property (snap_req_valid && !snap_taken |=> snap_req_valid);
+
+  snap_request_in_state :
+  assert property (snap_req_valid == (snap_state_q == SNAP_REQUEST));
 
   // Corners worth seeing
   decrease_seen :
@@ -206,7 +209,7 @@ endmodule
 bind blh_scheduler blh_scheduler_chk scheduler_chk (
     .clk              (clk),
     .rst_n            (rst_n),
-    .budget           (access_sched_cfg.budget),
+    .budget           (access_sched_cfg_q.budget),
     .counted_sum_q    (counted_sum_q),
     .unheld_sum_q     (unheld_sum_q),
     .enforced_q       (enforced_q),
@@ -224,8 +227,8 @@ bind blh_scheduler blh_scheduler_chk scheduler_chk (
     .snap_state_q     (snap_state_q),
     .snap_part_q      (snap_part_q),
     .status_fresh     (status_fresh),
-    .snap_req         (sched_access_snap_req),
-    .snap_ready       (access_sched_snap_ready),
+    .snap_req_valid   (sched_access_snap_req.valid),
+    .snap_taken       (access_sched_snap_taken_q),
     .diag_end_valid   (sched_diag_end.valid),
     .diag_end_result  (sched_diag_end.result)
 );

@@ -39,7 +39,7 @@ module blh_sched_admit
     output logic                                                pick_counted,
     output logic              [        COST_W-1:0]              pick_cost,
     output blh_snap_req_t                                       sched_access_snap_req,
-    input  logic                                                access_sched_snap_ready,
+    input  logic                                                access_sched_snap_taken,
     input  blh_snap_rsp_t                                       access_sched_snap_rsp,
     output snap_state_e                                         snap_state_q,
     output logic              [        PART_W-1:0]              snap_part_q,
@@ -54,6 +54,7 @@ module blh_sched_admit
   logic [STATUS_WAIT_W-1:0] status_wait_q;
 
   logic snap_abort_q;
+  logic snap_req_valid_q;
   blh_snap_status_e snap_status_q;
   logic snap_abort_now;
   logic snap_good;
@@ -135,7 +136,7 @@ module blh_sched_admit
         end
         SNAP_REQUEST: begin
           snap_abort_q <= snap_abort_now;
-          if (access_sched_snap_ready) begin
+          if (access_sched_snap_taken) begin
             snap_state_q <= SNAP_WAIT;
           end
         end
@@ -156,7 +157,19 @@ module blh_sched_admit
     end
   end
 
-  assign sched_access_snap_req.valid = (snap_state_q == SNAP_REQUEST);
+  // Hold the request until Access shows it taken, from a flop of its own
+  // that follows the request state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_req_valid_q <= 1'b0;
+    end else if (snap_state_q == SNAP_REQUEST) begin
+      snap_req_valid_q <= !access_sched_snap_taken;
+    end else begin
+      snap_req_valid_q <= (snap_state_q == SNAP_IDLE) && (admit_go != '0);
+    end
+  end
+
+  assign sched_access_snap_req.valid = snap_req_valid_q;
   assign sched_access_snap_req.partition = snap_part_q;
 
   // Pick the admission or resume candidate

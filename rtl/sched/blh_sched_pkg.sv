@@ -24,12 +24,15 @@ package blh_sched_pkg;
 
   // Stopped status is trusted only once it reflects the latest hold or resume.
   // The two extra cycles cover the slice's latency from its hold input to its stopped flag.
-  localparam int unsigned SETTLE_CYCLES = FABRIC_ROUND_TRIP + 2;
+  localparam int unsigned SETTLE_CYCLES = CENTRAL_ROUND_TRIP + 2;
   localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES + 1);
 
   // Slice status is trusted only once it has come back after the warm reset.
   // The two extra cycles cover a slice whose reset synchronizer releases after ours.
-  localparam int unsigned STATUS_WAIT_CYCLES = FABRIC_ROUND_TRIP + 2;
+  localparam int unsigned STATUS_WAIT_CYCLES = CENTRAL_ROUND_TRIP + 2;
   localparam int unsigned STATUS_WAIT_W = $clog2(STATUS_WAIT_CYCLES + 1);
+
+  // A fault report reaches Diag through its end input flop and comes back through ours
+  localparam int unsigned REPORT_LAG = 2 * UNIT_PORT_STAGES;
 
 endpackage

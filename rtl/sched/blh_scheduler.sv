@@ -12,7 +12,7 @@ module blh_scheduler
     input  blh_sched_cfg_t                         access_sched_cfg,
     input  blh_sw_cmd_t                            access_sched_cmd,
     output blh_snap_req_t                          sched_access_snap_req,
-    input  logic                                   access_sched_snap_ready,
+    input  logic                                   access_sched_snap_taken,
     input  blh_snap_rsp_t                          access_sched_snap_rsp,
     output blh_slice_ctrl_t   [NUM_PARTITIONS-1:0] sched_fabric_ctrl,
     input  blh_slice_status_t [NUM_PARTITIONS-1:0] fabric_sched_status,
@@ -22,6 +22,14 @@ module blh_scheduler
 );
 
   localparam int unsigned P = NUM_PARTITIONS;
+
+  // Unit port registers
+  blh_sched_cfg_t access_sched_cfg_q;
+  blh_sw_cmd_t access_sched_cmd_q;
+  logic access_sched_snap_taken_q;
+  blh_snap_rsp_t access_sched_snap_rsp_q;
+  blh_slice_status_t [P-1:0] fabric_sched_status_q;
+  logic [P-1:0] diag_sched_report_pending_q;
 
   // Requests
   logic [P-1:0] abort_now;
@@ -45,6 +53,11 @@ module blh_scheduler
   logic [P-1:0][3:0] end_result_q;
   logic [P-1:0] end_admitted_q;
   logic [P-1:0] end_busy;
+  logic [P-1:0] end_sent;
+  logic [P-1:0] end_reported;
+  logic [REPORT_LAG-1:0][P-1:0] end_recent_q;
+  logic [P-1:0] report_wait;
+  logic [P-1:0] admit_blocked;
   logic [P-1:0] end_grant;
   blh_run_end_t end_out_q;
 
@@ -97,7 +110,25 @@ module blh_scheduler
   logic [P-1:0] refuse_go;
   logic [P-1:0] snap_end_go;
 
-  blh_sched_status_t status_q;
+  // Register every port from another central unit before any logic. The
+  // status stage resets to guarded and recovering like the fabric stages.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      access_sched_cfg_q <= '0;
+      access_sched_cmd_q <= '0;
+      access_sched_snap_taken_q <= 1'b0;
+      access_sched_snap_rsp_q <= '0;
+      fabric_sched_status_q <= {P{SLICE_STATUS_RESET}};
+      diag_sched_report_pending_q <= '0;
+    end else begin
+      access_sched_cfg_q <= access_sched_cfg;
+      access_sched_cmd_q <= access_sched_cmd;
+      access_sched_snap_taken_q <= access_sched_snap_taken;
+      access_sched_snap_rsp_q <= access_sched_snap_rsp;
+      fabric_sched_status_q <= fabric_sched_status;
+      diag_sched_report_pending_q <= diag_sched_report_pending;
+    end
+  end
 
   // Take requests and keep the pending bits
   blh_sched_request u_request (
@@ -105,12 +136,12 @@ module blh_scheduler
       .rst_n            (rst_n),
       .sm_test_req      (sm_test_req),
       .sm_abort         (sm_abort),
-      .cfg_timer_period (access_sched_cfg.timer_period),
-      .cfg_keyon_mask   (access_sched_cfg.keyon_mask),
-      .cfg_periodic_mask(access_sched_cfg.periodic_mask),
-      .cmd_start        (access_sched_cmd.start),
-      .cmd_keyon        (access_sched_cmd.keyon),
-      .cmd_abort_run    (access_sched_cmd.abort_run),
+      .cfg_timer_period (access_sched_cfg_q.timer_period),
+      .cfg_keyon_mask   (access_sched_cfg_q.keyon_mask),
+      .cfg_periodic_mask(access_sched_cfg_q.periodic_mask),
+      .cmd_start        (access_sched_cmd_q.start),
+      .cmd_keyon        (access_sched_cmd_q.keyon),
+      .cmd_abort_run    (access_sched_cmd_q.abort_run),
       .admit_go         (admit_go),
       .refuse_go        (refuse_go),
       .cancel_go        (cancel_go),
@@ -124,11 +155,11 @@ module blh_scheduler
   blh_sched_admit u_admit (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .cfg_budget               (access_sched_cfg.budget),
-      .cfg_prio                 (access_sched_cfg.prio),
-      .cfg_update_mask          (access_sched_cfg.update_mask),
-      .fabric_sched_status      (fabric_sched_status),
-      .diag_sched_report_pending(diag_sched_report_pending),
+      .cfg_budget               (access_sched_cfg_q.budget),
+      .cfg_prio                 (access_sched_cfg_q.prio),
+      .cfg_update_mask          (access_sched_cfg_q.update_mask),
+      .fabric_sched_status      (fabric_sched_status_q),
+      .diag_sched_report_pending(diag_sched_report_pending_q),
       .abort_now                (abort_now),
       .pending_q                (pending_q),
       .pending_class_q          (pending_class_q),
@@ -140,7 +171,7 @@ module blh_scheduler
       .release_q                (release_q),
       .cost_q                   (cost_q),
       .run_class_q              (run_class_q),
-      .end_busy                 (end_busy),
+      .end_busy                 (admit_blocked),
       .run_end                  (run_end),
       .cost_effective           (cost_effective),
       .fits_q                   (fits_q),
@@ -156,8 +187,8 @@ module blh_scheduler
       .pick_counted             (pick_counted),
       .pick_cost                (pick_cost),
       .sched_access_snap_req    (sched_access_snap_req),
-      .access_sched_snap_ready  (access_sched_snap_ready),
-      .access_sched_snap_rsp    (access_sched_snap_rsp),
+      .access_sched_snap_taken  (access_sched_snap_taken_q),
+      .access_sched_snap_rsp    (access_sched_snap_rsp_q),
       .snap_state_q             (snap_state_q),
       .snap_part_q              (snap_part_q),
       .snap_onehot              (snap_onehot),
@@ -170,10 +201,10 @@ module blh_scheduler
   blh_sched_budget u_budget (
       .clk            (clk),
       .rst_n          (rst_n),
-      .cfg_budget     (access_sched_cfg.budget),
-      .cfg_cost       (access_sched_cfg.cost),
-      .cfg_prio       (access_sched_cfg.prio),
-      .cfg_hold_limit (access_sched_cfg.hold_limit),
+      .cfg_budget     (access_sched_cfg_q.budget),
+      .cfg_cost       (access_sched_cfg_q.cost),
+      .cfg_prio       (access_sched_cfg_q.prio),
+      .cfg_hold_limit (access_sched_cfg_q.hold_limit),
       .admitted_q     (admitted_q),
       .counted_q      (counted_q),
       .held_q         (held_q),
@@ -207,10 +238,31 @@ module blh_scheduler
   // Slice run ends and end slot occupancy
   always_comb begin
     for (int unsigned p = 0; p < P; p++) begin
-      slice_done[p] = fabric_sched_status[p].done.valid;
-      slice_stopped[p] = fabric_sched_status[p].stopped;
+      slice_done[p] = fabric_sched_status_q[p].done.valid;
+      slice_stopped[p] = fabric_sched_status_q[p].stopped;
       run_end[p] = slice_done[p] && started_q[p];
-      end_busy[p] = end_request_q[p] || (end_out_q.valid && (end_out_q.partition == PART_W'(p)));
+      end_sent[p] = end_out_q.valid && (end_out_q.partition == PART_W'(p));
+      end_reported[p] = (end_sent[p] && end_out_q.admitted) ||
+          (run_end[p] && (fabric_sched_status_q[p].done.result != RESULT_PASS));
+      end_busy[p] = end_request_q[p] || end_sent[p];
+      report_wait[p] = 1'b0;
+      for (int unsigned stage = 0; stage < REPORT_LAG; stage++) begin
+        report_wait[p] = report_wait[p] || end_recent_q[stage][p];
+      end
+      admit_blocked[p] = end_busy[p] || report_wait[p];
+    end
+  end
+
+  // Admit or recover no partition after a run end that Diag reports until
+  // that report has come back through both unit ports
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_recent_q <= '0;
+    end else begin
+      end_recent_q[0] <= end_reported;
+      for (int unsigned stage = 1; stage < REPORT_LAG; stage++) begin
+        end_recent_q[stage] <= end_recent_q[stage-1];
+      end
     end
   end
 
@@ -230,9 +282,9 @@ module blh_scheduler
       user_abort_go[p] = abort_now[p] && started_q[p] && !aborting_q[p] && !run_end[p];
       budget_abort_go[p] = held_q[p] && started_q[p] && !aborting_q[p] && !abort_now[p] &&
           !run_end[p] &&
-          ((BUDGET_W'(cost_q[p]) > access_sched_cfg.budget) || hold_expired_q[p]);
-      recover_go[p] = recover_wait_q[p] && fabric_sched_status[p].faulted &&
-          !diag_sched_report_pending[p];
+          ((BUDGET_W'(cost_q[p]) > access_sched_cfg_q.budget) || hold_expired_q[p]);
+      recover_go[p] = recover_wait_q[p] && fabric_sched_status_q[p].faulted &&
+          !diag_sched_report_pending_q[p] && !report_wait[p];
     end
   end
 
@@ -305,9 +357,9 @@ module blh_scheduler
         end
 
         // Recover commands wait for the last report to be taken
-        if (recover_go[p] || !fabric_sched_status[p].faulted) begin
+        if (recover_go[p] || !fabric_sched_status_q[p].faulted) begin
           recover_wait_q[p] <= 1'b0;
-        end else if (access_sched_cmd.recover[p]) begin
+        end else if (access_sched_cmd_q.recover[p]) begin
           recover_wait_q[p] <= 1'b1;
         end
       end
@@ -396,19 +448,14 @@ module blh_scheduler
     end
   end
 
-  // Report scheduler state to the register file
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      status_q <= '0;
-    end else begin
-      status_q.pending <= pending_q;
-      status_q.running <= admitted_q;
-      status_q.held <= held_q;
-      status_q.counted <= counted_sum_q;
-      status_q.enforced <= enforced_q;
-    end
-  end
-
-  assign sched_access_status = status_q;
+  // Report scheduler state straight from its flops, because Access
+  // registers it once more at its own port
+  assign sched_access_status = '{
+          pending: pending_q,
+          running: admitted_q,
+          held: held_q,
+          counted: counted_sum_q,
+          enforced: enforced_q
+      };
 
 endmodule

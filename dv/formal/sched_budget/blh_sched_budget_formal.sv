@@ -11,7 +11,7 @@ module blh_sched_budget_formal
     input logic              [NUM_PARTITIONS-1:0] sm_abort,
     input blh_sched_cfg_t                         access_sched_cfg,
     input blh_sw_cmd_t                            access_sched_cmd,
-    input logic                                   access_sched_snap_ready,
+    input logic                                   access_sched_snap_taken,
     input blh_snap_rsp_t                          access_sched_snap_rsp,
     input blh_slice_status_t [NUM_PARTITIONS-1:0] fabric_sched_status,
     input logic              [NUM_PARTITIONS-1:0] diag_sched_report_pending
@@ -20,7 +20,7 @@ module blh_sched_budget_formal
   localparam int unsigned P = NUM_PARTITIONS;
   // Settle window of the scheduler after a hold, used only by the
   // strengthening invariants
-  localparam int unsigned SETTLE_CYCLES = FABRIC_ROUND_TRIP + 2;
+  localparam int unsigned SETTLE_CYCLES = CENTRAL_ROUND_TRIP + 2;
   localparam int unsigned SUM_W = BUDGET_W + 4;
   localparam int unsigned AGE_W = 4;
   localparam int unsigned AGE_MAX = 2 ** AGE_W - 1;
@@ -29,10 +29,12 @@ module blh_sched_budget_formal
   blh_slice_ctrl_t [P-1:0] sched_fabric_ctrl;
   blh_run_end_t sched_diag_end;
   blh_sched_status_t sched_access_status;
+  blh_sched_status_t status_q;
 
   logic started_q = 1'b0;
   logic snap_valid_q;
   logic [P-1:0][COST_W-1:0] cost_cfg_q;
+  logic [P-1:0][COST_W-1:0] cost_cfg_q2;
   logic [P-1:0][COST_W-1:0] admitted_cost_q;
   logic [P-1:0] hold;
   logic [P-1:0] hold_q;
@@ -54,7 +56,7 @@ module blh_sched_budget_formal
       .access_sched_cfg         (access_sched_cfg),
       .access_sched_cmd         (access_sched_cmd),
       .sched_access_snap_req    (sched_access_snap_req),
-      .access_sched_snap_ready  (access_sched_snap_ready),
+      .access_sched_snap_taken  (access_sched_snap_taken),
       .access_sched_snap_rsp    (access_sched_snap_rsp),
       .sched_fabric_ctrl        (sched_fabric_ctrl),
       .fabric_sched_status      (fabric_sched_status),
@@ -81,21 +83,26 @@ module blh_sched_budget_formal
   end
 
   // Latch each run's cost when its snapshot is requested, which is the cycle
-  // after admission
+  // after admission. The admission took the cost through the port register.
+  // The status passes the port register of Access, as it does at the top.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snap_valid_q <= 1'b0;
       cost_cfg_q <= '0;
+      cost_cfg_q2 <= '0;
       admitted_cost_q <= '0;
       hold_q <= '0;
+      status_q <= '0;
     end else begin
       snap_valid_q <= sched_access_snap_req.valid;
       cost_cfg_q   <= access_sched_cfg.cost;
+      cost_cfg_q2  <= cost_cfg_q;
       if (sched_access_snap_req.valid && !snap_valid_q) begin
         admitted_cost_q[sched_access_snap_req.partition] <=
-            cost_cfg_q[sched_access_snap_req.partition];
+            cost_cfg_q2[sched_access_snap_req.partition];
       end
       hold_q <= hold;
+      status_q <= sched_access_status;
     end
   end
 
@@ -103,7 +110,7 @@ module blh_sched_budget_formal
   always_comb begin
     active_sum = '0;
     for (int unsigned p = 0; p < P; p++) begin
-      if (sched_access_status.running[p] && !hold_q[p]) begin
+      if (status_q.running[p] && !hold_q[p]) begin
         active_sum = active_sum + SUM_W'(admitted_cost_q[p]);
       end
     end
@@ -112,8 +119,8 @@ module blh_sched_budget_formal
   // Budget never exceeded
   always_comb begin
     if (rst_n && started_q) begin
-      assert (sched_access_status.counted <= sched_access_status.enforced);
-      assert (active_sum <= SUM_W'(sched_access_status.enforced));
+      assert (status_q.counted <= status_q.enforced);
+      assert (active_sum <= SUM_W'(status_q.enforced));
     end
   end
 
@@ -192,7 +199,7 @@ module blh_sched_budget_formal
         if (u_sched.end_request_q[p] && u_sched.end_admitted_q[p]) begin
           assert (!u_sched.admitted_q[p]);
         end
-        if (sched_access_status.running[p]) begin
+        if (status_q.running[p]) begin
           assert (admitted_cost_q[p] == u_sched.cost_q[p]);
         end
         if (u_sched.held_q[p] && (u_sched.hold_settle_q[p] == '0)) begin

@@ -13,7 +13,7 @@ interface blh_sched_if
   blh_sched_cfg_t cfg;
   blh_sw_cmd_t cmd;
   blh_snap_req_t snap_req;
-  logic snap_ready;
+  logic snap_taken;
   blh_snap_rsp_t snap_rsp;
   blh_run_end_t diag_end;
   logic [NUM_PARTITIONS-1:0] report_pending;

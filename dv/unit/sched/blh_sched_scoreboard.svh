@@ -199,8 +199,10 @@ class sched_scoreboard;
     // Admissions wait behind one snapshot at a time, which the slow snapshot
     // phase stretches to about a hundred cycles
     model.slack = 400;
-    // Cap the states so that a run stays short; dropping any fails the test
-    model.max_worlds = 4096;
+    // Cap the states so that a run stays short; dropping any fails the test.
+    // The snapshot handshake crosses two unit port registers each way, which
+    // keeps more admissions open at once in the large build.
+    model.max_worlds = (P > 4) ? 8192 : 4096;
     model.configure(vif.cfg.budget, cost, prio, 64'(vif.cfg.update_mask), vif.cfg.hold_limit);
     lagged.delete();
     cfg_prev = vif.cfg;
@@ -459,7 +461,7 @@ class sched_scoreboard;
       run_cost[p] = cfg_prev.cost[p];
       consume_request(p, cycle - 2, cycle - 2);
     end
-    if (vif.snap_req.valid && vif.snap_ready) begin
+    if (!vif.snap_req.valid) begin
       request_phase = 0;
     end
 

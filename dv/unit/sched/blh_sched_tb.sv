@@ -13,11 +13,13 @@ module blh_sched_tb;
 
   logic clk;
   blh_sched_if vif (.clk(clk));
+  blh_sched_if mon (.clk(clk));
 
   blh_slice_ctrl_t [NUM_PARTITIONS-1:0] sched_ctrl;
   blh_slice_status_t [NUM_PARTITIONS-1:0] central_status;
   blh_slice_ctrl_t [NUM_PARTITIONS-1:0] down_q[FABRIC_STAGES];
   blh_slice_status_t [NUM_PARTITIONS-1:0] up_q[UP_STAGES];
+  blh_sched_status_t sched_status;
 
   initial begin
     clk = 1'b0;
@@ -32,14 +34,19 @@ module blh_sched_tb;
       .access_sched_cfg         (vif.cfg),
       .access_sched_cmd         (vif.cmd),
       .sched_access_snap_req    (vif.snap_req),
-      .access_sched_snap_ready  (vif.snap_ready),
+      .access_sched_snap_taken  (vif.snap_taken),
       .access_sched_snap_rsp    (vif.snap_rsp),
       .sched_fabric_ctrl        (sched_ctrl),
       .fabric_sched_status      (central_status),
       .sched_diag_end           (vif.diag_end),
       .diag_sched_report_pending(vif.report_pending),
-      .sched_access_status      (vif.status)
+      .sched_access_status      (sched_status)
   );
+
+  // Model the status input register of Access
+  always_ff @(posedge clk) begin
+    vif.status <= sched_status;
+  end
 
   // Model the fabric registers in both directions
   always_ff @(posedge clk) begin
@@ -59,6 +66,27 @@ module blh_sched_tb;
   assign vif.sched_ctrl   = sched_ctrl;
   assign vif.sched_status = central_status;
   assign vif.slice_ctrl   = down_q[FABRIC_STAGES-1];
+
+  // Show the scoreboard every input from another central unit as the
+  // scheduler's logic sees it, behind the scheduler's port registers
+  always_ff @(posedge clk) begin
+    mon.cfg <= vif.cfg;
+    mon.cmd <= vif.cmd;
+    mon.snap_taken <= vif.snap_taken;
+    mon.snap_rsp <= vif.snap_rsp;
+    mon.report_pending <= vif.report_pending;
+    mon.sched_status <= vif.sched_status;
+  end
+
+  assign mon.rst_n = vif.rst_n;
+  assign mon.sm_test_req = vif.sm_test_req;
+  assign mon.sm_abort = vif.sm_abort;
+  assign mon.snap_req = vif.snap_req;
+  assign mon.diag_end = vif.diag_end;
+  assign mon.status = vif.status;
+  assign mon.slice_ctrl = vif.slice_ctrl;
+  assign mon.slice_status = vif.slice_status;
+  assign mon.sched_ctrl = vif.sched_ctrl;
 
   sched_test test;
   sched_rerequest_case rerequest;
@@ -99,7 +127,7 @@ module blh_sched_tb;
     void'($urandom(seed));
     $display("scheduler unit test: %0d partitions, fabric stages %0d, seed %0d", NUM_PARTITIONS,
              FABRIC_STAGES, seed);
-    test = new(vif);
+    test = new(vif, mon);
     rerequest = new(test);
     vif.rst_n = 1'b0;
     vif.cfg = '0;

@@ -238,6 +238,7 @@ package blh_sched_tb_pkg;
     virtual blh_sched_if vif;
     sched_knobs knobs;
     bit busy;
+    bit request_taken;
     int unsigned part;
     int unsigned countdown;
     blh_snap_status_e outcome;
@@ -249,6 +250,7 @@ package blh_sched_tb_pkg;
       this.vif = vif;
       this.knobs = knobs;
       busy = 0;
+      request_taken = 0;
       for (int unsigned p = 0; p < P; p++) begin
         last_outcome[p] = SNAP_OK;
         accepted[p] = 0;
@@ -257,10 +259,19 @@ package blh_sched_tb_pkg;
 
     function void step();
       blh_snap_rsp_t rsp;
+      logic taken;
       rsp = '0;
 
-      // Take a request
-      if (vif.snap_req.valid && vif.snap_ready) begin
+      // Take a request once, showing it taken for one cycle. The scheduler
+      // holds the request until it sees that, and a request still held
+      // after it was taken is the same request.
+      taken = 1'b0;
+      if (!vif.snap_req.valid) begin
+        request_taken = 0;
+      end
+      if (vif.snap_req.valid && !request_taken && chance(knobs.ready_percent)) begin
+        taken = 1'b1;
+        request_taken = 1;
         if (busy) begin
           $display("ERROR: access: second snapshot before the first answered");
           errors++;
@@ -289,7 +300,7 @@ package blh_sched_tb_pkg;
       end
 
       vif.snap_rsp   <= rsp;
-      vif.snap_ready <= chance(knobs.ready_percent);
+      vif.snap_taken <= taken;
     endfunction
 
   endclass
@@ -299,6 +310,8 @@ package blh_sched_tb_pkg;
     virtual blh_sched_if vif;
     sched_knobs knobs;
     bit [P-1:0] pending;
+    blh_slice_status_t status_q[P];
+    blh_run_end_t end_q;
     int unsigned release_left[P];
     int unsigned reports[P];
     int unsigned errors;
@@ -307,7 +320,9 @@ package blh_sched_tb_pkg;
       this.vif = vif;
       this.knobs = knobs;
       pending = '0;
+      end_q = '0;
       for (int unsigned p = 0; p < P; p++) begin
+        status_q[p] = '0;
         release_left[p] = 0;
         reports[p] = 0;
       end
@@ -335,17 +350,20 @@ package blh_sched_tb_pkg;
         end
       end
 
-      // New reports from both kinds of run end
+      // New reports from both kinds of run end, seen behind the port
+      // registers of Diag
       for (int unsigned p = 0; p < P; p++) begin
         blh_slice_done_t done;
-        done = vif.sched_status[p].done;
+        done = status_q[p].done;
         if (done.valid && (done.result != RESULT_PASS)) begin
           take_report(p);
         end
+        status_q[p] = vif.sched_status[p];
       end
-      if (vif.diag_end.valid && vif.diag_end.admitted && (vif.diag_end.result != RESULT_PASS)) begin
-        take_report(vif.diag_end.partition);
+      if (end_q.valid && end_q.admitted && (end_q.result != RESULT_PASS)) begin
+        take_report(end_q.partition);
       end
+      end_q = vif.diag_end;
 
       vif.report_pending <= pending;
     endfunction

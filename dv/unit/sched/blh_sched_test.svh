@@ -12,7 +12,7 @@ class sched_test;
   bit agents_on;
   int unsigned peak_busy;
 
-  function new(virtual blh_sched_if vif);
+  function new(virtual blh_sched_if vif, virtual blh_sched_if mon);
     this.vif = vif;
     knobs = new();
     for (int unsigned p = 0; p < P; p++) begin
@@ -20,7 +20,7 @@ class sched_test;
     end
     access = new(vif, knobs);
     diag = new(vif, knobs);
-    scoreboard = new(vif, knobs);
+    scoreboard = new(mon, knobs);
     for (int unsigned p = 0; p < P; p++) begin
       scoreboard.slices[p] = slices[p];
     end
@@ -80,7 +80,7 @@ class sched_test;
     vif.sm_test_req <= '0;
     vif.sm_abort <= '0;
     vif.cmd <= '0;
-    vif.snap_ready <= 1'b0;
+    vif.snap_taken <= 1'b0;
     vif.snap_rsp <= '0;
     vif.report_pending <= '0;
     for (int unsigned p = 0; p < P; p++) begin
