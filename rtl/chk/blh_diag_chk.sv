@@ -4,25 +4,27 @@ module blh_diag_chk
   import blh_build_pkg::*;
   import blh_pkg::*;
 (
-    input logic                                      clk,
-    input logic                                      rst_n,
-    input blh_record_msg_t                           record,
-    input logic                                      record_ready,
-    input logic            [$clog2(LOG_DEPTH+1)-1:0] log_count,
-    input logic            [     NUM_PARTITIONS-1:0] rerun_grant,
-    input logic                                      rerun_idle,
-    input logic            [     NUM_PARTITIONS-1:0] report_new,
-    input logic            [     NUM_PARTITIONS-1:0] report_valid_q,
-    input logic            [     NUM_PARTITIONS-1:0] sched_end,
-    input logic            [     NUM_PARTITIONS-1:0] slice_end,
-    input logic            [     NUM_PARTITIONS-1:0] defer_q,
-    input logic                                      fault_valid,
-    input logic                                      fault_ready,
-    input logic            [             PART_W-1:0] fault_partition,
-    input logic            [                    3:0] fault_code,
-    input logic            [                    3:0] fault_interval,
-    input logic            [     NUM_PARTITIONS-1:0] record_dropped,
-    input logic            [                   15:0] dropped_count
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           record_valid,
+    input logic                           log_push_ready,
+    input logic [$clog2(LOG_DEPTH+1)-1:0] log_count,
+    input logic [$clog2(LOG_DEPTH+1)-1:0] fifo_count,
+    input logic                           head_valid,
+    input logic [     NUM_PARTITIONS-1:0] rerun_grant,
+    input logic                           rerun_idle,
+    input logic [     NUM_PARTITIONS-1:0] report_new,
+    input logic [     NUM_PARTITIONS-1:0] report_valid_q,
+    input logic [     NUM_PARTITIONS-1:0] sched_end,
+    input logic [     NUM_PARTITIONS-1:0] slice_end,
+    input logic [     NUM_PARTITIONS-1:0] defer_q,
+    input logic                           fault_valid,
+    input logic                           fault_ready,
+    input logic [             PART_W-1:0] fault_partition,
+    input logic [                    3:0] fault_code,
+    input logic [                    3:0] fault_interval,
+    input logic [     NUM_PARTITIONS-1:0] record_dropped,
+    input logic [                   15:0] dropped_count
 );
 
   localparam int unsigned DROP_MAX = 65535;
@@ -79,12 +81,16 @@ module blh_diag_chk
   rerun_busy_after_grant :
   assert property (rerun_grant != '0 |-> !rerun_idle);
 
-  // Fail log never overflows, and records wait for room
+  // Fail log never overflows, and every record that arrives is taken
   log_within_depth :
   assert property (int'(log_count) <= int'(LOG_DEPTH));
 
-  record_held_until_ready :
-  assert property (record.valid && !record_ready |=> record.valid && $stable(record.record));
+  record_always_taken :
+  assert property (record_valid |-> log_push_ready);
+
+  // The count shown to software covers the queue and the head register
+  entries_counted :
+  assert property (int'(log_count) == int'(fifo_count) + int'(head_valid));
 
   // A deferred scheduler end is never overtaken
   defer_single :
@@ -96,7 +102,7 @@ module blh_diag_chk
 
   // Corners worth seeing
   log_full_seen :
-  cover property (record.valid && !record_ready);
+  cover property (int'(log_count) == int'(LOG_DEPTH));
 
   report_stalled_seen :
   cover property (fault_valid && !fault_ready);
@@ -109,9 +115,11 @@ endmodule
 bind blh_diag blh_diag_chk diag_chk (
     .clk            (clk),
     .rst_n          (rst_n),
-    .record         (fabric_diag_record),
-    .record_ready   (diag_fabric_record_ready),
-    .log_count      (log_count),
+    .record_valid   (fabric_diag_record_q.valid),
+    .log_push_ready (log_push_ready || log_direct),
+    .log_count      (entries_q),
+    .fifo_count     (log_count),
+    .head_valid     (head_valid_q),
     .rerun_grant    (diag_fabric_rerun_grant),
     .rerun_idle     (rerun_state_q == RERUN_IDLE),
     .report_new     (report_new),

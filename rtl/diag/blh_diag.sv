@@ -8,7 +8,7 @@ module blh_diag
     input  logic                                        por_n,
     input  logic                                        rst_n,
     input  blh_record_msg_t                             fabric_diag_record,
-    output logic                                        diag_fabric_record_ready,
+    output logic                                        diag_fabric_record_credit,
     input  blh_slice_status_t [NUM_PARTITIONS-1:0]      fabric_diag_status,
     output logic              [NUM_PARTITIONS-1:0]      diag_fabric_rerun_grant,
     input  blh_run_end_t                                sched_diag_end,
@@ -37,7 +37,7 @@ module blh_diag
   // A grant whose slice never raises rerun_active (it ended or was aborted
   // before the grant arrived) is given up after a full round trip.
   // The six extra cycles cover the grant register and the slice's step from the grant into its rerun.
-  localparam int unsigned GRANT_WINDOW = FABRIC_ROUND_TRIP + 6;
+  localparam int unsigned GRANT_WINDOW = CENTRAL_ROUND_TRIP + 6;
   localparam int unsigned WINDOW_W = $clog2(GRANT_WINDOW + 1);
 
   localparam blh_part_result_t RESULT_RESET = '{
@@ -52,12 +52,27 @@ module blh_diag
     RERUN_ACTIVE
   } rerun_state_e;
 
+  // Unit port registers
+  blh_record_msg_t fabric_diag_record_q;
+  blh_slice_status_t [P-1:0] fabric_diag_status_q;
+  blh_run_end_t sched_diag_end_q;
+  logic access_diag_log_pop_q;
+  blh_irq_t access_diag_irq_clear_q;
+  blh_irq_t access_diag_irq_enable_q;
+
   // Fail log
   logic log_push_ready;
   logic log_pop_valid;
-  blh_fail_record_t log_head;
+  blh_fail_record_t log_next;
   logic [LOG_COUNT_W-1:0] log_count;
   logic log_push;
+  logic log_pop;
+  logic head_load;
+  logic log_direct;
+  logic head_valid_q;
+  blh_fail_record_t head_q;
+  logic [LOG_COUNT_W-1:0] entries_q;
+  logic record_credit_q;
   logic [P-1:0] record_dropped;
   logic [DROP_SUM_W-1:0] drop_count;
   logic [DROP_SUM_W-1:0] drop_sum_q;
@@ -104,8 +119,29 @@ module blh_diag
   blh_irq_t irq_status_d;
   logic irq_q;
 
-  // Keep records in arrival order
-  assign log_push = fabric_diag_record.valid && log_push_ready;
+  // Register every port from another central unit before any logic. The
+  // status stage resets to guarded and recovering like the fabric stages.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fabric_diag_record_q <= '0;
+      fabric_diag_status_q <= {P{SLICE_STATUS_RESET}};
+      sched_diag_end_q <= '0;
+      access_diag_log_pop_q <= 1'b0;
+      access_diag_irq_clear_q <= '0;
+      access_diag_irq_enable_q <= '0;
+    end else begin
+      fabric_diag_record_q <= fabric_diag_record;
+      fabric_diag_status_q <= fabric_diag_status;
+      sched_diag_end_q <= sched_diag_end;
+      access_diag_log_pop_q <= access_diag_log_pop;
+      access_diag_irq_clear_q <= access_diag_irq_clear;
+      access_diag_irq_enable_q <= access_diag_irq_enable;
+    end
+  end
+
+  // Keep records in arrival order. The fabric sends a record only with a
+  // credit for a free entry, so every record that arrives is taken.
+  assign log_push = fabric_diag_record_q.valid;
 
   blh_fifo #(
       .DEPTH (LOG_DEPTH),
@@ -113,22 +149,48 @@ module blh_diag
   ) u_log (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(fabric_diag_record.valid),
+      .push_valid(log_push && !log_direct),
       .push_ready(log_push_ready),
-      .push_data (fabric_diag_record.record),
+      .push_data (fabric_diag_record_q.record),
       .pop_valid (log_pop_valid),
-      .pop_ready (access_diag_log_pop),
-      .pop_data  (log_head),
+      .pop_ready (head_load),
+      .pop_data  (log_next),
       .count     (log_count)
   );
 
-  assign diag_fabric_record_ready = log_push_ready;
+  // Hold the head record in a register of its own, so Access reads it from
+  // a flop. A record that finds the queue empty goes straight to the head,
+  // so it shows as early as it did from the queue. Every record that leaves
+  // returns its credit to the fabric.
+  assign log_pop = access_diag_log_pop_q && head_valid_q;
+  assign head_load = log_pop_valid && (!head_valid_q || log_pop);
+  assign log_direct = log_push && !log_pop_valid && (!head_valid_q || log_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+      head_q <= '0;
+      entries_q <= '0;
+      record_credit_q <= 1'b0;
+    end else begin
+      head_valid_q <= head_load || log_direct || (head_valid_q && !log_pop);
+      if (head_load) begin
+        head_q <= log_next;
+      end else if (log_direct) begin
+        head_q <= fabric_diag_record_q.record;
+      end
+      entries_q <= entries_q + LOG_COUNT_W'(log_push) - LOG_COUNT_W'(log_pop);
+      record_credit_q <= log_pop;
+    end
+  end
+
+  assign diag_fabric_record_credit = record_credit_q;
 
   // Count dropped records, summing the slices in a stage of their own
   always_comb begin
     drop_count = '0;
     for (int unsigned p = 0; p < P; p++) begin
-      record_dropped[p] = fabric_diag_status[p].record_dropped;
+      record_dropped[p] = fabric_diag_status_q[p].record_dropped;
       drop_count = drop_count + DROP_SUM_W'(record_dropped[p]);
     end
   end
@@ -149,15 +211,15 @@ module blh_diag
     end
   end
 
-  assign diag_access_log.not_empty = log_pop_valid;
-  assign diag_access_log.record = log_head;
-  assign diag_access_log.entries = 8'(log_count);
+  assign diag_access_log.not_empty = head_valid_q;
+  assign diag_access_log.record = head_q;
+  assign diag_access_log.entries = 8'(entries_q);
   assign diag_access_log.dropped = dropped_q;
 
   // Grant one rerun at a time
   always_comb begin
     for (int unsigned p = 0; p < P; p++) begin
-      rerun_request[p] = fabric_diag_status[p].rerun_req && (rerun_state_q == RERUN_IDLE);
+      rerun_request[p] = fabric_diag_status_q[p].rerun_req && (rerun_state_q == RERUN_IDLE);
     end
   end
 
@@ -178,8 +240,8 @@ module blh_diag
     owner_done   = 1'b0;
     for (int unsigned p = 0; p < P; p++) begin
       if (rerun_owner_q[p]) begin
-        owner_active = owner_active | fabric_diag_status[p].rerun_active;
-        owner_done   = owner_done | fabric_diag_status[p].done.valid;
+        owner_active = owner_active | fabric_diag_status_q[p].rerun_active;
+        owner_done   = owner_done | fabric_diag_status_q[p].done.valid;
       end
     end
   end
@@ -225,20 +287,20 @@ module blh_diag
   // meets a slice end of the same partition waits one cycle.
   always_comb begin
     for (int unsigned p = 0; p < P; p++) begin
-      slice_end[p] = fabric_diag_status[p].done.valid;
-      sched_end[p] = sched_diag_end.valid && (sched_diag_end.partition == PART_W'(p));
+      slice_end[p] = fabric_diag_status_q[p].done.valid;
+      sched_end[p] = sched_diag_end_q.valid && (sched_diag_end_q.partition == PART_W'(p));
       end_event[p] = '0;
       end_event[p].valid = 1'b1;
       end_event[p].partition = PART_W'(p);
       if (slice_end[p]) begin
-        end_event[p].result = fabric_diag_status[p].done.result;
-        end_event[p].fail_bitmap = fabric_diag_status[p].done.fail_bitmap;
-        end_event[p].diag_overflow = fabric_diag_status[p].done.diag_overflow;
+        end_event[p].result = fabric_diag_status_q[p].done.result;
+        end_event[p].fail_bitmap = fabric_diag_status_q[p].done.fail_bitmap;
+        end_event[p].diag_overflow = fabric_diag_status_q[p].done.diag_overflow;
         end_event[p].admitted = 1'b1;
       end else if (defer_q[p]) begin
         end_event[p] = defer_end_q[p];
       end else begin
-        end_event[p] = sched_diag_end;
+        end_event[p] = sched_diag_end_q;
       end
       end_valid[p] = slice_end[p] || defer_q[p] || sched_end[p];
       report_new[p] = end_valid[p] && ((end_event[p].admitted &&
@@ -254,7 +316,7 @@ module blh_diag
       for (int unsigned p = 0; p < P; p++) begin
         if (sched_end[p] && (slice_end[p] || defer_q[p])) begin
           defer_q[p] <= 1'b1;
-          defer_end_q[p] <= sched_diag_end;
+          defer_end_q[p] <= sched_diag_end_q;
         end else if (defer_q[p] && !slice_end[p]) begin
           defer_q[p] <= 1'b0;
         end
@@ -371,11 +433,11 @@ module blh_diag
     for (int unsigned p = 0; p < P; p++) begin
       irq_set.log_drop = irq_set.log_drop | record_dropped[p];
       irq_set.rerun_overflow = irq_set.rerun_overflow |
-          (slice_end[p] && fabric_diag_status[p].done.diag_overflow);
+          (slice_end[p] && fabric_diag_status_q[p].done.diag_overflow);
     end
   end
 
-  assign irq_status_d = (irq_status_q & ~access_diag_irq_clear) | irq_set;
+  assign irq_status_d = (irq_status_q & ~access_diag_irq_clear_q) | irq_set;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -383,7 +445,7 @@ module blh_diag
       irq_q <= 1'b0;
     end else begin
       irq_status_q <= irq_status_d;
-      irq_q <= ((irq_status_d & access_diag_irq_enable) != '0);
+      irq_q <= ((irq_status_d & access_diag_irq_enable_q) != '0);
     end
   end
 

@@ -1,17 +1,18 @@
 // Diag testbench environment
 
 class diag_env;
-  localparam int unsigned GRANT_WINDOW = FABRIC_ROUND_TRIP + 8;
-  localparam int unsigned END_FLIGHT = FABRIC_STAGES + 3;
+  localparam int unsigned GRANT_WINDOW = CENTRAL_ROUND_TRIP + 8;
+  localparam int unsigned END_FLIGHT = FABRIC_STAGES + 3 + UNIT_PORT_STAGES;
 
   virtual blh_diag_if vif;
+  virtual blh_diag_if mon;
   diag_knobs knobs;
   diag_slice slices[P];
   int unsigned errors;
   longint unsigned cycle;
 
   // Fabric model toward the fail log
-  bit presented;
+  int unsigned credits;
   int unsigned rr_next;
 
   // Expected state
@@ -47,8 +48,9 @@ class diag_env;
   int unsigned overflow_ends;
   bit stop_traffic;
 
-  function new(virtual blh_diag_if vif);
+  function new(virtual blh_diag_if vif, virtual blh_diag_if mon);
     this.vif = vif;
+    this.mon = mon;
     knobs = new();
     for (int unsigned p = 0; p < P; p++) begin
       slices[p] = new(p, knobs);
@@ -59,7 +61,7 @@ class diag_env;
 
   function void clear();
     cycle = 0;
-    presented = 0;
+    credits = LOG_DEPTH;
     rr_next = 0;
     log_expected.delete();
     dropped_expected = 0;
@@ -131,43 +133,43 @@ class diag_env;
     set = '0;
 
     // Outputs that follow last cycle's events
-    if (vif.sm_done != done_expected) begin
-      fail($sformatf("sm_done %b, expected %b", vif.sm_done, done_expected));
+    if (mon.sm_done != done_expected) begin
+      fail($sformatf("sm_done %b, expected %b", mon.sm_done, done_expected));
     end
     for (int unsigned p = 0; p < P; p++) begin
-      if (done_expected[p] && (vif.sm_result[p] != result_expected[p])) begin
+      if (done_expected[p] && (mon.sm_result[p] != result_expected[p])) begin
         fail($sformatf(
-             "partition %0d result %0d, expected %0d", p, vif.sm_result[p], result_expected[p]));
+             "partition %0d result %0d, expected %0d", p, mon.sm_result[p], result_expected[p]));
       end
-      if (vif.result[p] != result_register[p]) begin
+      if (mon.result[p] != result_register[p]) begin
         fail($sformatf("partition %0d RESULT register differs", p));
       end
     end
-    if (vif.report_pending != report_expected) begin
-      fail($sformatf("report pending %b, expected %b", vif.report_pending, report_expected));
+    if (mon.report_pending != report_expected) begin
+      fail($sformatf("report pending %b, expected %b", mon.report_pending, report_expected));
     end
-    if (vif.irq_status != irq_expected) begin
-      fail($sformatf("irq status %b, expected %b", vif.irq_status, irq_expected));
+    if (mon.irq_status != irq_expected) begin
+      fail($sformatf("irq status %b, expected %b", mon.irq_status, irq_expected));
     end
-    if (vif.log.entries != 8'(log_expected.size())) begin
-      fail($sformatf("log holds %0d, expected %0d", vif.log.entries, log_expected.size()));
+    if (mon.log.entries != 8'(log_expected.size())) begin
+      fail($sformatf("log holds %0d, expected %0d", mon.log.entries, log_expected.size()));
     end
     if (dropped_history.size() > 1) begin
-      if (vif.log.dropped != 16'(dropped_history[0])) begin
-        fail($sformatf("dropped %0d, expected %0d", vif.log.dropped, dropped_history[0]));
+      if (mon.log.dropped != 16'(dropped_history[0])) begin
+        fail($sformatf("dropped %0d, expected %0d", mon.log.dropped, dropped_history[0]));
       end
       void'(dropped_history.pop_front());
     end
 
     // Fail log traffic
-    if (vif.log_pop && (log_expected.size() != 0)) begin
-      if (!vif.log.not_empty) begin
+    if (mon.log_pop && (log_expected.size() != 0)) begin
+      if (!mon.log.not_empty) begin
         fail("log empty while records are expected");
-      end else if (vif.log.record != log_expected[0]) begin
+      end else if (mon.log.record != log_expected[0]) begin
         fail($sformatf(
              "log head from partition %0d pattern %0d, expected partition %0d pattern %0d",
-             vif.log.record.partition,
-             vif.log.record.pattern,
+             mon.log.record.partition,
+             mon.log.record.pattern,
              log_expected[0].partition,
              log_expected[0].pattern
              ));
@@ -175,14 +177,16 @@ class diag_env;
       void'(log_expected.pop_front());
       records_out++;
     end
-    if (vif.record.valid && vif.record_ready) begin
-      log_expected.push_back(vif.record.record);
+    if (mon.record.valid) begin
+      if (log_expected.size() == LOG_DEPTH) begin
+        fail("record sent while the log was full");
+      end
+      log_expected.push_back(mon.record.record);
       records_in++;
-      presented = 0;
-      set.log   = 1'b1;
+      set.log = 1'b1;
     end
     for (int unsigned p = 0; p < P; p++) begin
-      if (vif.status[p].record_dropped) begin
+      if (mon.status[p].record_dropped) begin
         set.log_drop = 1'b1;
         if (dropped_expected < 16'hFFFF) begin
           dropped_expected++;
@@ -192,18 +196,18 @@ class diag_env;
     dropped_history.push_back(dropped_expected);
 
     // Fault reports taken
-    if (vif.fault_valid && vif.fault_ready) begin
+    if (mon.fault_valid && mon.fault_ready) begin
       int unsigned p;
-      p = vif.fault_partition;
+      p = mon.fault_partition;
       if (!report_expected[p]) begin
         fail($sformatf("unexpected fault report for partition %0d", p));
-      end else if ((vif.fault_code != report_code[p]) ||
-                   (vif.fault_interval != report_interval[p])) begin
+      end else if ((mon.fault_code != report_code[p]) ||
+                   (mon.fault_interval != report_interval[p])) begin
         fail($sformatf(
              "partition %0d report code %0d interval %0d, expected %0d and %0d",
              p,
-             vif.fault_code,
-             vif.fault_interval,
+             mon.fault_code,
+             mon.fault_interval,
              report_code[p],
              report_interval[p]
              ));
@@ -218,25 +222,25 @@ class diag_env;
       deferred = '0;
     end
     for (int unsigned p = 0; p < P; p++) begin
-      if (vif.status[p].done.valid) begin
+      if (mon.status[p].done.valid) begin
         blh_run_end_t run_end;
         run_end = '0;
         run_end.valid = 1'b1;
         run_end.partition = PART_W'(p);
-        run_end.result = vif.status[p].done.result;
-        run_end.fail_bitmap = vif.status[p].done.fail_bitmap;
-        run_end.diag_overflow = vif.status[p].done.diag_overflow;
+        run_end.result = mon.status[p].done.result;
+        run_end.fail_bitmap = mon.status[p].done.fail_bitmap;
+        run_end.diag_overflow = mon.status[p].done.diag_overflow;
         run_end.admitted = 1'b1;
         take_end(run_end, done_next, set);
-        if (vif.status[p].done.diag_overflow) begin
+        if (mon.status[p].done.diag_overflow) begin
           set.rerun_overflow = 1'b1;
           overflow_ends++;
         end
       end
     end
-    sched_end = vif.sched_end;
+    sched_end = mon.sched_end;
     if (sched_end.valid) begin
-      if (vif.status[sched_end.partition].done.valid) begin
+      if (mon.status[sched_end.partition].done.valid) begin
         deferred = sched_end;
         collisions++;
       end else begin
@@ -245,23 +249,23 @@ class diag_env;
     end
 
     // Interrupt status, a set beating a clear
-    if ((vif.irq_clear & set) != '0) begin
+    if ((mon.irq_clear & set) != '0) begin
       races++;
     end
-    irq_expected  = (irq_expected & ~vif.irq_clear) | set;
+    irq_expected  = (irq_expected & ~mon.irq_clear) | set;
     done_expected = done_next;
 
     // One rerun at a time
-    if (!$onehot0(vif.rerun_grant)) begin
+    if (!$onehot0(mon.rerun_grant)) begin
       fail("several reruns granted at once");
     end
     if (rerun_busy) begin
       rerun_age++;
-      if (vif.status[rerun_owner].rerun_active) begin
+      if (mon.status[rerun_owner].rerun_active) begin
         rerun_seen = 1;
       end
-      if ((rerun_seen && !vif.status[rerun_owner].rerun_active) ||
-          vif.status[rerun_owner].done.valid || (!rerun_seen && (rerun_age > GRANT_WINDOW))) begin
+      if ((rerun_seen && !mon.status[rerun_owner].rerun_active) ||
+          mon.status[rerun_owner].done.valid || (!rerun_seen && (rerun_age > GRANT_WINDOW))) begin
         rerun_busy = 0;
       end
     end
@@ -269,7 +273,7 @@ class diag_env;
       int unsigned active;
       active = 0;
       for (int unsigned p = 0; p < P; p++) begin
-        active += vif.status[p].rerun_active;
+        active += mon.status[p].rerun_active;
       end
       if (active > 1) begin
         fail("several slices rerun at once");
@@ -278,14 +282,14 @@ class diag_env;
     for (int unsigned p = 0; p < P; p++) begin
       if ($test$plusargs(
               "trace"
-          ) && (vif.rerun_grant[p] || vif.status[p].done.valid ||
-                (vif.status[p].rerun_active != active_prev[p]))) begin
+          ) && (mon.rerun_grant[p] || mon.status[p].done.valid ||
+                (mon.status[p].rerun_active != active_prev[p]))) begin
         $display("  trace [%0d] p%0d grant %0d active %0d done %0d overflow %0d", cycle, p,
-                 vif.rerun_grant[p], vif.status[p].rerun_active, vif.status[p].done.valid,
-                 vif.status[p].done.diag_overflow);
+                 mon.rerun_grant[p], mon.status[p].rerun_active, mon.status[p].done.valid,
+                 mon.status[p].done.diag_overflow);
       end
-      active_prev[p] = vif.status[p].rerun_active;
-      if (vif.rerun_grant[p]) begin
+      active_prev[p] = mon.status[p].rerun_active;
+      if (mon.rerun_grant[p]) begin
         if (rerun_busy && rerun_seen) begin
           fail($sformatf("rerun granted to %0d while %0d reruns", p, rerun_owner));
         end
@@ -295,7 +299,7 @@ class diag_env;
         rerun_age   = 0;
         total_grants++;
       end
-      if (vif.status[p].rerun_active && rerun_busy && (rerun_owner != p)) begin
+      if (mon.status[p].rerun_active && rerun_busy && (rerun_owner != p)) begin
         fail($sformatf("partition %0d reruns without the grant", p));
       end
     end
@@ -345,20 +349,21 @@ class diag_env;
       slice_status[p] = slices[p].status;
     end
 
-    // Present one record round-robin and hold it until taken
-    if (!presented) begin
+    // Send one record a cycle round-robin while the log has a free entry
+    if (vif.record_credit) begin
+      credits++;
+    end
+    vif.record <= '0;
+    if (credits != 0) begin
       for (int unsigned offset = 0; offset < P; offset++) begin
         int unsigned p;
         p = (rr_next + offset) % P;
         if (slices[p].outbox.size() != 0) begin
           vif.record <= '{valid: 1'b1, record: slices[p].outbox.pop_front()};
-          presented = 1;
-          rr_next   = (p + 1) % P;
+          credits--;
+          rr_next = (p + 1) % P;
           break;
         end
-      end
-      if (!presented) begin
-        vif.record <= '0;
       end
     end
 
@@ -382,6 +387,11 @@ class diag_env;
       endcase
       if (sched_end.admitted && (report_expected[p] || (end_flight[p] != 0))) begin
         sched_end.admitted = 1'b0;
+      end
+      // Hold slice ends back until the report of this end shows, which the
+      // port register of Diag delays by a cycle
+      if (sched_end.valid && sched_end.admitted) begin
+        end_flight[p] = 1 + UNIT_PORT_STAGES;
       end
     end
     vif.sched_end <= sched_end;

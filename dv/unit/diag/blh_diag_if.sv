@@ -10,7 +10,7 @@ interface blh_diag_if
   logic por_n;
   logic rst_n;
   blh_record_msg_t record;
-  logic record_ready;
+  logic record_credit;
   blh_slice_status_t status[NUM_PARTITIONS];
   logic [NUM_PARTITIONS-1:0] rerun_grant;
   blh_run_end_t sched_end;

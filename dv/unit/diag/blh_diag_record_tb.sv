@@ -18,12 +18,14 @@ module blh_diag_record_tb;
   blh_slice_status_t [P-1:0] slice_status;
   blh_slice_status_t [P-1:0] central_status;
   blh_record_msg_t fabric_record;
-  logic record_ready;
+  logic log_credit;
   logic [P-1:0] record_credit;
   logic [P-1:0] record_dropped;
 
   logic log_pop;
   blh_log_status_t log_status;
+  blh_log_status_t log_seen;
+  int unsigned pop_gap;
   logic [P-1:0] rerun_grant;
   logic [P-1:0] report_pending;
   logic [P-1:0] sm_done;
@@ -79,7 +81,7 @@ module blh_diag_record_tb;
       .slice_fabric_record       (slice_record),
       .slice_fabric_status       (slice_status),
       .fabric_diag_record        (fabric_record),
-      .diag_fabric_record_ready  (record_ready),
+      .diag_fabric_record_credit (log_credit),
       .fabric_slice_record_credit(record_credit),
       .fabric_diag_record_dropped(record_dropped)
   );
@@ -97,7 +99,7 @@ module blh_diag_record_tb;
       .por_n                    (rst_n),
       .rst_n                    (rst_n),
       .fabric_diag_record       (fabric_record),
-      .diag_fabric_record_ready (record_ready),
+      .diag_fabric_record_credit(log_credit),
       .fabric_diag_status       (central_status),
       .diag_fabric_rerun_grant  (rerun_grant),
       .sched_diag_end           ('0),
@@ -123,13 +125,26 @@ module blh_diag_record_tb;
     $display("[%0d] ERROR: %s", cycle, message);
   endfunction
 
-  // Drive the slices and the log port once per cycle
+  // Model the log input register of Access
+  always_ff @(posedge clk) begin
+    log_seen <= log_status;
+  end
+
+  // Drive the slices and the log port once per cycle. A pop waits until the
+  // last one has come back through both unit ports.
   always @(posedge clk) begin
     cycle++;
     if (log_pop) begin
-      logged.push_back(log_status.record);
+      logged.push_back(log_seen.record);
     end
-    log_pop <= (pop_enable || pop_once) && log_status.not_empty && !log_pop;
+    if (pop_gap != 0) begin
+      pop_gap--;
+    end
+    log_pop <= 1'b0;
+    if ((pop_enable || pop_once) && log_seen.not_empty && (pop_gap == 0)) begin
+      log_pop <= 1'b1;
+      pop_gap = UNIT_ROUND_TRIP;
+    end
     pop_once = 1'b0;
     for (int unsigned p = 0; p < P; p++) begin
       model_record[p].valid <= 1'b0;
@@ -172,6 +187,7 @@ module blh_diag_record_tb;
     model_record = '0;
     model_status = '0;
     log_pop = 1'b0;
+    pop_gap = 0;
     pop_enable = 1'b0;
     pop_once = 1'b0;
     for (int unsigned p = 0; p < P; p++) begin
@@ -221,7 +237,7 @@ module blh_diag_record_tb;
   task automatic drain_log();
     pop_enable = 1'b1;
     for (int unsigned quiet = 0; quiet < 40; quiet++) begin
-      if (log_status.not_empty || log_pop) quiet = 0;
+      if (log_seen.not_empty || log_pop || (pop_gap != 0)) quiet = 0;
       cycles(1);
     end
     pop_enable = 1'b0;

@@ -9,6 +9,7 @@ module blh_diag_tb;
 
   logic clk;
   blh_diag_if vif (.clk(clk));
+  blh_diag_if mon (.clk(clk));
 
   blh_slice_status_t slice_status[NUM_PARTITIONS];
   blh_slice_status_t [NUM_PARTITIONS-1:0] central_status;
@@ -25,7 +26,7 @@ module blh_diag_tb;
       .por_n                    (vif.por_n),
       .rst_n                    (vif.rst_n),
       .fabric_diag_record       (vif.record),
-      .diag_fabric_record_ready (vif.record_ready),
+      .diag_fabric_record_credit(vif.record_credit),
       .fabric_diag_status       (central_status),
       .diag_fabric_rerun_grant  (vif.rerun_grant),
       .sched_diag_end           (vif.sched_end),
@@ -68,6 +69,33 @@ module blh_diag_tb;
     end
   end
 
+  // Show the environment every input from another central unit as the
+  // logic of Diag sees it, behind its port registers
+  always_ff @(posedge clk) begin
+    mon.record <= vif.record;
+    mon.status <= vif.status;
+    mon.sched_end <= vif.sched_end;
+    mon.log_pop <= vif.log_pop;
+    mon.irq_clear <= vif.irq_clear;
+    mon.irq_enable <= vif.irq_enable;
+  end
+
+  assign mon.rst_n = vif.rst_n;
+  assign mon.record_credit = vif.record_credit;
+  assign mon.rerun_grant = vif.rerun_grant;
+  assign mon.report_pending = vif.report_pending;
+  assign mon.sm_done = vif.sm_done;
+  assign mon.sm_result = vif.sm_result;
+  assign mon.fault_valid = vif.fault_valid;
+  assign mon.fault_ready = vif.fault_ready;
+  assign mon.fault_partition = vif.fault_partition;
+  assign mon.fault_code = vif.fault_code;
+  assign mon.fault_interval = vif.fault_interval;
+  assign mon.irq = vif.irq;
+  assign mon.log = vif.log;
+  assign mon.irq_status = vif.irq_status;
+  assign mon.result = vif.result;
+
   diag_env env;
   bit running;
   int unsigned irq_errors;
@@ -81,7 +109,7 @@ module blh_diag_tb;
       if (vif.irq != ((vif.irq_status & enable_prev) != '0)) begin
         irq_errors++;
       end
-      enable_prev = vif.irq_enable;
+      enable_prev = mon.irq_enable;
       for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
         next_status[p] = slice_status[p];
       end
@@ -161,7 +189,7 @@ module blh_diag_tb;
     do begin
       cycles(20);
       waited += 20;
-      left = env.log_expected.size() + (env.report_expected != '0) + env.presented;
+      left = env.log_expected.size() + (env.report_expected != '0);
       for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
         left += env.slices[p].outbox.size();
         left += (env.slices[p].rerun != diag_slice::RERUN_NONE);
@@ -200,7 +228,7 @@ module blh_diag_tb;
     void'($urandom(seed));
     $display("diag unit test: %0d partitions, fabric stages %0d, seed %0d", NUM_PARTITIONS,
              FABRIC_STAGES, seed);
-    env = new(vif);
+    env = new(vif, mon);
     irq_errors = 0;
     vif.irq_enable = '1;
     reset_all();
