@@ -11,10 +11,10 @@ module blh_fabric_chk
     input blh_slice_up_t   [NUM_PARTITIONS-1:0]               slice_fabric_up,
     input blh_slice_down_t [NUM_PARTITIONS-1:0]               fabric_slice_down,
     input blh_slice_up_t   [NUM_PARTITIONS-1:0]               up_q,
-    input blh_record_msg_t                                    fabric_diag_record,
-    input logic                                               diag_fabric_record_ready,
-    input blh_table_req_t                                     fabric_access_table_req,
-    input logic                                               access_fabric_table_ready,
+    input logic                                               record_valid,
+    input logic                                               diag_fabric_record_credit,
+    input logic                                               table_req_valid,
+    input logic                                               access_fabric_table_credit,
     input logic            [NUM_PARTITIONS-1:0]               record_hold_valid,
     input logic            [        PART_W-1:0]               record_out_partition,
     input logic            [NUM_PARTITIONS-1:0]               record_flush,
@@ -38,29 +38,42 @@ module blh_fabric_chk
 
   logic reset_active;
   logic record_fire;
+  logic [COUNT_W-1:0] log_sent_q;
+  logic [COUNT_W-1:0] log_credited_q;
+  logic [COUNT_W-1:0] table_sent_q;
+  logic [COUNT_W-1:0] table_credited_q;
 
   // Sample the reset through a net of its own, so lint does not take the
   // checker for a synchronous user of the block's asynchronous reset.
   assign reset_active = !rst_n;
-  assign record_fire  = fabric_diag_record.valid && diag_fabric_record_ready;
+  assign record_fire  = record_valid;
 
   default clocking @(posedge clk);
   endclocking
 
   default disable iff (reset_active);
 
-  // Offers hold until taken
-  record_held_until_taken :
-  assert property (fabric_diag_record.valid && !diag_fabric_record_ready |=>
-      fabric_diag_record.valid && $stable(
-      fabric_diag_record.record
-  ));
+  // Count records and table requests against the credits returned
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_sent_q <= '0;
+      log_credited_q <= '0;
+      table_sent_q <= '0;
+      table_credited_q <= '0;
+    end else begin
+      log_sent_q <= log_sent_q + COUNT_W'(record_valid);
+      log_credited_q <= log_credited_q + COUNT_W'(diag_fabric_record_credit);
+      table_sent_q <= table_sent_q + COUNT_W'(table_req_valid);
+      table_credited_q <= table_credited_q + COUNT_W'(access_fabric_table_credit);
+    end
+  end
 
-  table_req_held_until_taken :
-  assert property (fabric_access_table_req.valid && !access_fabric_table_ready |=>
-      fabric_access_table_req.valid && $stable(
-      fabric_access_table_req
-  ));
+  // Never more records or requests outstanding than the receiver holds
+  log_credit_bounded :
+  assert property (log_sent_q - log_credited_q <= COUNT_W'(LOG_DEPTH));
+
+  table_credit_bounded :
+  assert property (table_sent_q - table_credited_q <= COUNT_W'(TABLE_REQ_DEPTH));
 
   // ATE output FIFOs never overflow
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
@@ -117,7 +130,7 @@ module blh_fabric_chk
 
     assign record_taken = record_fire && (record_out_partition == PART_W'(p));
     assign record_inside = int'(record_hold_valid[p]) +
-        int'(fabric_diag_record.valid && (record_out_partition == PART_W'(p)));
+        int'(record_valid && (record_out_partition == PART_W'(p)));
 
     // Count transfers at both edges of the fabric
     always_ff @(posedge clk or negedge rst_n) begin
@@ -179,35 +192,35 @@ module blh_fabric_chk
 
   // Corners worth seeing
   record_backpressured :
-  cover property (fabric_diag_record.valid && !diag_fabric_record_ready);
+  cover property ((log_sent_q - log_credited_q == COUNT_W'(LOG_DEPTH)) && (record_hold_valid != '0));
 
 endmodule
 
 bind blh_fabric blh_fabric_chk fabric_chk (
-    .clk                      (clk),
-    .rst_n                    (rst_n),
-    .slice_fabric_up          (slice_fabric_up),
-    .fabric_slice_down        (fabric_slice_down),
-    .up_q                     (up_q),
-    .fabric_diag_record       (fabric_diag_record),
-    .diag_fabric_record_ready (diag_fabric_record_ready),
-    .fabric_access_table_req  (fabric_access_table_req),
-    .access_fabric_table_ready(access_fabric_table_ready),
-    .record_hold_valid        (u_record.hold_valid_q),
-    .record_out_partition     (u_record.out_partition_q),
-    .record_flush             (u_record.hold_flush),
-    .prefetch_pending         (u_prefetch.pending_q),
-    .ate_in_credit            (u_ate.in_credit_q),
-    .ate_out_left             (u_ate.out_left_q),
-    .ate_out_push             (u_ate.out_push),
-    .ate_out_push_ready       (u_ate.out_push_ready),
-    .ate_in_count             (u_ate.in_count),
-    .ate_in_push              (u_ate.in_push),
-    .ate_in_pop               (u_ate.in_pop),
-    .ate_in_pop_valid         (u_ate.in_pop_valid),
-    .ate_in_forward_pop       (u_ate.forward_pop),
-    .ate_group_run_end        (u_ate.group_run_end),
-    .ate_after_run            (u_ate.after_run_q),
-    .ate_after_run_end        (u_ate.after_run_end),
-    .ate_in_drain_left        (u_ate.drain_left_q)
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .slice_fabric_up           (slice_fabric_up),
+    .fabric_slice_down         (fabric_slice_down),
+    .up_q                      (up_q),
+    .record_valid              (fabric_diag_record.valid),
+    .diag_fabric_record_credit (diag_fabric_record_credit),
+    .table_req_valid           (fabric_access_table_req.valid),
+    .access_fabric_table_credit(access_fabric_table_credit),
+    .record_hold_valid         (u_record.hold_valid_q),
+    .record_out_partition      (u_record.out_partition_q),
+    .record_flush              (u_record.hold_flush),
+    .prefetch_pending          (u_prefetch.pending_q),
+    .ate_in_credit             (u_ate.in_credit_q),
+    .ate_out_left              (u_ate.out_left_q),
+    .ate_out_push              (u_ate.out_push),
+    .ate_out_push_ready        (u_ate.out_push_ready),
+    .ate_in_count              (u_ate.in_count),
+    .ate_in_push               (u_ate.in_push),
+    .ate_in_pop                (u_ate.in_pop),
+    .ate_in_pop_valid          (u_ate.in_pop_valid),
+    .ate_in_forward_pop        (u_ate.forward_pop),
+    .ate_group_run_end         (u_ate.group_run_end),
+    .ate_after_run             (u_ate.after_run_q),
+    .ate_after_run_end         (u_ate.after_run_end),
+    .ate_in_drain_left         (u_ate.drain_left_q)
 );

@@ -13,11 +13,11 @@ module blh_fabric
     input  blh_glb_cfg_t                                        access_fabric_glb_cfg,
     input  blh_ate_owner_t    [    NUM_GROUPS-1:0]              access_fabric_ate_owner,
     output blh_table_req_t                                      fabric_access_table_req,
-    input  logic                                                access_fabric_table_ready,
+    input  logic                                                access_fabric_table_credit,
     input  blh_table_rsp_t                                      access_fabric_table_rsp,
     output blh_slice_status_t [NUM_PARTITIONS-1:0]              fabric_central_status,
     output blh_record_msg_t                                     fabric_diag_record,
-    input  logic                                                diag_fabric_record_ready,
+    input  logic                                                diag_fabric_record_credit,
     input  logic              [    NUM_GROUPS-1:0]              ate_in_valid,
     output logic              [    NUM_GROUPS-1:0]              ate_in_ready,
     input  logic              [    NUM_GROUPS-1:0][GROUP_W-1:0] ate_in_data,
@@ -44,6 +44,22 @@ module blh_fabric
   logic [NUM_PARTITIONS-1:0] record_dropped;
   blh_ate_beat_t [NUM_PARTITIONS-1:0] ate_in_word;
   logic [NUM_PARTITIONS-1:0] ate_out_credit;
+
+  blh_ate_owner_t [NUM_GROUPS-1:0] access_fabric_ate_owner_q;
+  blh_table_rsp_t access_fabric_table_rsp_q;
+
+  // Register the owner settings and table replies from Access before any
+  // logic. The snapshot words and global settings go straight into their
+  // fabric stages.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      access_fabric_ate_owner_q <= '0;
+      access_fabric_table_rsp_q <= '0;
+    end else begin
+      access_fabric_ate_owner_q <= access_fabric_ate_owner;
+      access_fabric_table_rsp_q <= access_fabric_table_rsp;
+    end
+  end
 
   // Stage every bus in both directions. The status stages reset to guarded
   // and recovering, so the scheduler sees no slice as free until the slice's
@@ -128,25 +144,25 @@ module blh_fabric
       .slice_fabric_record       (up_record),
       .slice_fabric_status       (up_status),
       .fabric_diag_record        (fabric_diag_record),
-      .diag_fabric_record_ready  (diag_fabric_record_ready),
+      .diag_fabric_record_credit (diag_fabric_record_credit),
       .fabric_slice_record_credit(record_credit),
       .fabric_diag_record_dropped(record_dropped)
   );
 
   // Table prefetch into Access
   blh_fabric_prefetch u_prefetch (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .slice_fabric_prefetch    (up_prefetch),
-      .fabric_access_table_req  (fabric_access_table_req),
-      .access_fabric_table_ready(access_fabric_table_ready)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .slice_fabric_prefetch     (up_prefetch),
+      .fabric_access_table_req   (fabric_access_table_req),
+      .access_fabric_table_credit(access_fabric_table_credit)
   );
 
   // ATE channel groups
   blh_fabric_ate u_ate (
       .clk                        (clk),
       .rst_n                      (rst_n),
-      .access_fabric_ate_owner    (access_fabric_ate_owner),
+      .access_fabric_ate_owner    (access_fabric_ate_owner_q),
       .slice_fabric_status        (up_status),
       .slice_fabric_ate_out       (up_ate_out),
       .slice_fabric_ate_in_credit (up_ate_in_credit),
@@ -166,9 +182,9 @@ module blh_fabric
       down_d[p].ctrl = sched_fabric_ctrl[p];
       down_d[p].ctrl.rerun_grant = diag_fabric_rerun_grant[p];
       down_d[p].ctrl.record_credit = record_credit[p];
-      down_d[p].table_rsp = access_fabric_table_rsp;
-      down_d[p].table_rsp.valid = access_fabric_table_rsp.valid &&
-          (access_fabric_table_rsp.partition == PART_W'(p));
+      down_d[p].table_rsp = access_fabric_table_rsp_q;
+      down_d[p].table_rsp.valid = access_fabric_table_rsp_q.valid &&
+          (access_fabric_table_rsp_q.partition == PART_W'(p));
       down_d[p].ate_in = ate_in_word[p];
       down_d[p].ate_out_credit = ate_out_credit[p];
     end

@@ -8,8 +8,10 @@ module blh_fabric_prefetch
     input  logic                                   rst_n,
     input  blh_prefetch_req_t [NUM_PARTITIONS-1:0] slice_fabric_prefetch,
     output blh_table_req_t                         fabric_access_table_req,
-    input  logic                                   access_fabric_table_ready
+    input  logic                                   access_fabric_table_credit
 );
+
+  localparam int unsigned CREDIT_W = $clog2(TABLE_REQ_DEPTH + 1);
 
   logic [NUM_PARTITIONS-1:0] pending_q;
   logic [NUM_PARTITIONS-1:0][INTERVAL_W-1:0] pending_entry_q;
@@ -19,8 +21,9 @@ module blh_fabric_prefetch
   logic [PART_W-1:0] grant_partition;
 
   blh_table_req_t req_q;
-  logic req_fire;
   logic req_load;
+  logic table_credit_q;
+  logic [CREDIT_W-1:0] credits_q;
 
   // Keep each slice's outstanding request
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_pending
@@ -59,18 +62,30 @@ module blh_fabric_prefetch
     end
   end
 
-  // Hold the request to Access until it is accepted
-  assign req_fire = req_q.valid && access_fabric_table_ready;
-  assign req_load = (!req_q.valid || access_fabric_table_ready) && (pending_q != '0);
+  // Send a request whenever Access has a free slot in its request queue.
+  // Access returns one credit for every request it takes from that queue.
+  assign req_load = (credits_q != '0) && (pending_q != '0);
   assign pending_take = req_load ? pending_grant : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      table_credit_q <= 1'b0;
+      credits_q <= CREDIT_W'(TABLE_REQ_DEPTH);
+    end else begin
+      table_credit_q <= access_fabric_table_credit;
+      credits_q <= credits_q - CREDIT_W'(req_load) + CREDIT_W'(table_credit_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       req_q <= '0;
-    end else if (req_load) begin
-      req_q <= '{valid: 1'b1, partition: grant_partition, entry: grant_entry};
-    end else if (req_fire) begin
-      req_q.valid <= 1'b0;
+    end else begin
+      req_q.valid <= req_load;
+      if (req_load) begin
+        req_q.partition <= grant_partition;
+        req_q.entry <= grant_entry;
+      end
     end
   end
 

@@ -9,10 +9,12 @@ module blh_fabric_record
     input  blh_record_msg_t   [NUM_PARTITIONS-1:0] slice_fabric_record,
     input  blh_slice_status_t [NUM_PARTITIONS-1:0] slice_fabric_status,
     output blh_record_msg_t                        fabric_diag_record,
-    input  logic                                   diag_fabric_record_ready,
+    input  logic                                   diag_fabric_record_credit,
     output logic              [NUM_PARTITIONS-1:0] fabric_slice_record_credit,
     output logic              [NUM_PARTITIONS-1:0] fabric_diag_record_dropped
 );
+
+  localparam int unsigned CREDIT_W = $clog2(LOG_DEPTH + 1);
 
   logic [NUM_PARTITIONS-1:0] hold_valid_q;
   blh_fail_record_t [NUM_PARTITIONS-1:0] hold_record_q;
@@ -26,8 +28,10 @@ module blh_fabric_record
   logic out_valid_q;
   blh_fail_record_t out_record_q;
   logic [PART_W-1:0] out_partition_q;
-  logic out_fire;
   logic out_load;
+  logic log_credit_q;
+  logic [CREDIT_W-1:0] log_credits_q;
+  logic [NUM_PARTITIONS-1:0] dropped_q;
 
   // Hold one record per slice. The slice sends only with its single
   // credit, so a holding register is always empty when a record arrives.
@@ -36,7 +40,6 @@ module blh_fabric_record
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_hold
     assign hold_flush[p] = hold_valid_q[p] && (slice_fabric_status[p].record_dropped
         || slice_fabric_status[p].record_discard);
-    assign fabric_diag_record_dropped[p] = hold_valid_q[p] && slice_fabric_status[p].record_dropped;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -74,19 +77,22 @@ module blh_fabric_record
     end
   end
 
-  // Load the output register only while it is empty and the log has room.
-  // Only the fabric fills the log, so the record is taken in the next cycle
+  // Send a record whenever the log has a free entry. Diag returns one credit
+  // for every record that leaves its log, so a record sent is always taken
   // and never waits past the point where its slice could still remove it.
   assign hold_request = hold_valid_q & ~hold_flush;
-  assign out_fire = out_valid_q && diag_fabric_record_ready;
-  assign out_load = !out_valid_q && diag_fabric_record_ready && (hold_request != '0);
+  assign out_load = (log_credits_q != '0) && (hold_request != '0);
   assign hold_take = out_load ? hold_grant : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q <= 1'b0;
-    end else if (out_load || out_fire) begin
-      out_valid_q <= out_load;
+      log_credit_q  <= 1'b0;
+      log_credits_q <= CREDIT_W'(LOG_DEPTH);
+      out_valid_q   <= 1'b0;
+    end else begin
+      log_credit_q  <= diag_fabric_record_credit;
+      log_credits_q <= log_credits_q - CREDIT_W'(out_load) + CREDIT_W'(log_credit_q);
+      out_valid_q   <= out_load;
     end
   end
 
@@ -109,9 +115,22 @@ module blh_fabric_record
   // Return the credit once Diag has the record or the record was removed
   always_comb begin
     fabric_slice_record_credit = hold_flush;
-    if (out_fire) begin
+    if (out_valid_q) begin
       fabric_slice_record_credit[out_partition_q] = 1'b1;
     end
   end
+
+  // Count a drop only if it removed a held record, and report it from a flop
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+        dropped_q[p] <= hold_valid_q[p] && slice_fabric_status[p].record_dropped;
+      end
+    end
+  end
+
+  assign fabric_diag_record_dropped = dropped_q;
 
 endmodule

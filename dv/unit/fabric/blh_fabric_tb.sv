@@ -21,11 +21,11 @@ module blh_fabric_tb;
   blh_glb_cfg_t access_fabric_glb_cfg;
   blh_ate_owner_t [G-1:0] access_fabric_ate_owner;
   blh_table_req_t fabric_access_table_req;
-  logic access_fabric_table_ready;
+  logic access_fabric_table_credit;
   blh_table_rsp_t access_fabric_table_rsp;
   blh_slice_status_t [P-1:0] fabric_central_status;
   blh_record_msg_t fabric_diag_record;
-  logic diag_fabric_record_ready;
+  logic diag_fabric_record_credit;
   logic [G-1:0] ate_in_valid;
   logic [G-1:0] ate_in_ready;
   logic [G-1:0][GROUP_W-1:0] ate_in_data;
@@ -47,11 +47,11 @@ module blh_fabric_tb;
       .access_fabric_glb_cfg    (access_fabric_glb_cfg),
       .access_fabric_ate_owner  (access_fabric_ate_owner),
       .fabric_access_table_req  (fabric_access_table_req),
-      .access_fabric_table_ready(access_fabric_table_ready),
+      .access_fabric_table_credit(access_fabric_table_credit),
       .access_fabric_table_rsp  (access_fabric_table_rsp),
       .fabric_central_status    (fabric_central_status),
       .fabric_diag_record       (fabric_diag_record),
-      .diag_fabric_record_ready (diag_fabric_record_ready),
+      .diag_fabric_record_credit(diag_fabric_record_credit),
       .ate_in_valid             (ate_in_valid),
       .ate_in_ready             (ate_in_ready),
       .ate_in_data              (ate_in_data),
@@ -130,6 +130,8 @@ module blh_fabric_tb;
   logic [1:0] group_tag[G];
   int group_seq[G];
   blh_table_rsp_t table_pending[$];
+  blh_table_req_t table_queue[$];
+  int log_fill;
   int table_due[$];
   blh_slice_ctrl_t ctrl_history[$];
   blh_snap_word_t snap_history[$];
@@ -242,17 +244,20 @@ module blh_fabric_tb;
     end
   endtask
 
-  // Diag takes records with random backpressure. Each model picks its next
-  // ready on the falling edge and counts a transfer for the rising edge
-  // that follows, because the offer it sees holds until then.
+  // Diag takes every record into its log and returns a credit as software
+  // drains one at a random rate. A record sent without a free entry is an
+  // error.
   task automatic step_diag();
-    bit ready;
-    ready = chance(diag_ready_rate);
-    diag_fabric_record_ready <= ready;
-    if (fabric_diag_record.valid && ready) begin
+    bit drain;
+    drain = (log_fill != 0) && chance(diag_ready_rate);
+    diag_fabric_record_credit <= drain;
+    if (drain) log_fill--;
+    if (fabric_diag_record.valid) begin
       int source;
       blh_fail_record_t expected;
       source = int'(fabric_diag_record.record.partition);
+      if (log_fill == LOG_DEPTH) error("record sent while the log was full");
+      log_fill++;
       if (record_expected[source].size() == 0) begin
         error($sformatf("record from slice %0d that was never sent", source));
       end else begin
@@ -264,24 +269,30 @@ module blh_fabric_tb;
     end
   endtask
 
-  // Access accepts table reads and replies after a fixed latency
+  // Access queues table reads, takes one from its queue at a random rate,
+  // returns a credit for it and replies after a fixed latency
   task automatic step_access();
-    bit ready;
-    ready = chance(table_ready_rate);
-    access_fabric_table_ready <= ready;
-    access_fabric_table_rsp   <= '0;
+    bit take;
+    take = (table_queue.size() != 0) && chance(table_ready_rate);
+    access_fabric_table_credit <= take;
+    access_fabric_table_rsp <= '0;
     if (table_due.size() != 0 && table_due[0] <= cycle) begin
       void'(table_due.pop_front());
       access_fabric_table_rsp <= table_pending.pop_front();
     end
-    if (fabric_access_table_req.valid && ready) begin
+    if (take) begin
+      blh_table_req_t request;
       int partition;
-      partition = int'(fabric_access_table_req.partition);
+      request = table_queue.pop_front();
+      partition = int'(request.partition);
       prefetch_grants[partition]++;
-      table_pending.push_back('{valid: 1'b1, partition: fabric_access_table_req.partition,
-                              entry: fabric_access_table_req.entry,
-                              data: table_data(partition, int'(fabric_access_table_req.entry))});
+      table_pending.push_back('{valid: 1'b1, partition: request.partition, entry: request.entry,
+                              data: table_data(partition, int'(request.entry))});
       table_due.push_back(cycle + TABLE_LATENCY);
+    end
+    if (fabric_access_table_req.valid) begin
+      if (table_queue.size() == TABLE_REQ_DEPTH) error("table request sent while the queue was full");
+      table_queue.push_back(fabric_access_table_req);
     end
   endtask
 
@@ -441,9 +452,9 @@ module blh_fabric_tb;
     access_fabric_snap_word = '0;
     access_fabric_glb_cfg = '0;
     access_fabric_ate_owner = '0;
-    access_fabric_table_ready = 1'b0;
+    access_fabric_table_credit = 1'b0;
     access_fabric_table_rsp = '0;
-    diag_fabric_record_ready = 1'b0;
+    diag_fabric_record_credit = 1'b0;
     ate_in_valid = '0;
     ate_in_data = '0;
     ate_out_ready = '0;
@@ -482,6 +493,8 @@ module blh_fabric_tb;
     end
     table_pending.delete();
     table_due.delete();
+    table_queue.delete();
+    log_fill = 0;
     ctrl_history.delete();
     snap_history.delete();
     status_history.delete();
