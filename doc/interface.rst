@@ -116,7 +116,10 @@ drives the partition ports from its guard. Every signal between a central
 unit (Access, the scheduler or Diag) and a slice passes the fabric's stages
 and a flop at each edge of the slice. An answer from a slice therefore
 reaches a central unit no sooner than one round trip after the request left
-it (see `Builds`_). ``phase_ref`` travels with the fabric's control stages,
+it (see `Builds`_). A central unit registers every input from another
+central unit, the fabric included, before any logic, so a central unit acts
+on slice status one cycle after the round trip. ``phase_ref`` travels with
+the fabric's control stages,
 so every slice sees it equally late and counts its phase from it. Aborts,
 holds, resumes, table prefetches, fail-record credits and ATE credits all
 pay the round trip, and the bounds in this document include it.
@@ -633,10 +636,11 @@ write to it changes only later runs. ``PART_COST.prio`` is read live, for
 holds and resumes as well as for admissions.
 
 After the internal warm reset releases, the scheduler admits nothing for a
-round trip (see `Builds`_) plus two cycles, which is 6 cycles in the small
-build and 8 in the large build. Slice status that crossed the fabric before
+round trip (see `Builds`_) plus three cycles, which is 7 cycles in the small
+build and 9 in the large build. Slice status that crossed the fabric before
 the reset is never trusted, so a request taken in the first cycle after
-release does not reach a guarded or recovering partition. Requests taken during that time stay pending.
+release does not reach a guarded or recovering partition. Requests taken
+during that time stay pending.
 
 Budget
 ~~~~~~
@@ -648,7 +652,7 @@ run stops at its next shift cycle outside a capture window, within one
 capture window plus one shift period, and its cost leaves the counted sum
 once its slice reports it stopped. Only a report sent after the latest hold
 or resume of that run counts, so the scheduler ignores the stopped status
-for a round trip plus two cycles after each hold change. Budget writes in
+for a round trip plus three cycles after each hold change. Budget writes in
 quick succession (lowered, raised and lowered again) therefore never release
 the cost of a run that is still shifting. The enforced budget takes the new
 value once the held runs have stopped. While a decrease is pending, nothing is
@@ -705,12 +709,12 @@ the slice. An abort that has reached the slice by then gives ABORTED (or
 BUDGET for a budget abort), whatever the state of the release. For an abort
 after ``reset_done`` has risen, this gives the following rule at the ports.
 An abort on ``sm_abort`` in cycle 0 changes the result when the run's
-``sm_done`` comes in cycle 8 or later in the small build, or in cycle 10 or
+``sm_done`` comes in cycle 9 or later in the small build, or in cycle 11 or
 later in the large build. The last abort that changes the result is
-therefore high 8 (small) or 10 (large) cycles before ``sm_done``. A
-``CMD_ABORT`` write acts one cycle earlier than ``sm_abort``, so its
-completion must come at least 7 (small) or 9 (large) cycles before
-``sm_done``. An abort at this point never changes the timing of the release,
+therefore high 9 (small) or 11 (large) cycles before ``sm_done``. A
+``CMD_ABORT`` write acts in the same cycle as ``sm_abort`` would in the cycle
+of the write's completion, so its completion must come at least 9 (small) or
+11 (large) cycles before ``sm_done``. An abort at this point never changes the timing of the release,
 so the rule can be checked against the ``sm_done`` cycle of the same run.
 
 An abort that comes after the result is fixed, up to and including the cycle

@@ -343,7 +343,7 @@ task abort_at_offset(blh_top_run run, int unsigned offset, int unsigned expected
   bit reset_seen = 0;
   longint abort_cycle = 0;
   longint done_cycle = -1;
-  int unsigned lead = (PARTS > 4) ? 10 : 8;
+  int unsigned lead = ((PARTS > 4) ? 10 : 8) + blh_pkg::UNIT_PORT_STAGES;
   int unsigned want;
   int unsigned p = run.partition;
   env.arm(run, 0);

@@ -34,7 +34,7 @@ module blh_access
     output blh_sched_cfg_t access_sched_cfg,
     output blh_sw_cmd_t    access_sched_cmd,
     input  blh_snap_req_t  sched_access_snap_req,
-    output logic           access_sched_snap_ready,
+    output logic           access_sched_snap_taken,
     output blh_snap_rsp_t  access_sched_snap_rsp,
 
     // Fabric
@@ -42,7 +42,7 @@ module blh_access
     output blh_glb_cfg_t                    access_fabric_glb_cfg,
     output blh_ate_owner_t [NUM_GROUPS-1:0] access_fabric_ate_owner,
     input  blh_table_req_t                  fabric_access_table_req,
-    output logic                            access_fabric_table_ready,
+    output logic                            access_fabric_table_credit,
     output blh_table_rsp_t                  access_fabric_table_rsp,
 
     // Status
@@ -91,8 +91,59 @@ module blh_access
 
   logic unused_prot;
 
+  // Unit port registers
+  logic guard_freeze_q;
+  blh_snap_req_t sched_access_snap_req_q;
+  blh_table_req_t fabric_access_table_req_q;
+  blh_sched_status_t sched_access_status_q;
+  blh_slice_status_t [NUM_PARTITIONS-1:0] fabric_access_status_q;
+  blh_log_status_t diag_access_log_q;
+  blh_irq_t diag_access_irq_q;
+  blh_part_result_t [NUM_PARTITIONS-1:0] diag_access_result_q;
+  logic snap_ready;
+  logic snap_taken_q;
+  blh_table_req_t table_req;
+  logic table_ready;
+  logic table_credit_q;
+  logic [PART_W+INTERVAL_W-1:0] table_req_head;
+  logic table_queue_room;
+  logic [$clog2(TABLE_REQ_DEPTH+1)-1:0] table_queue_count;
+
   // Protection is ignored
   assign unused_prot = ^PPROT;
+
+  // Register the freeze like every slice does, so Access and the slices
+  // freeze and thaw in the same cycle. It resets with por_n to frozen,
+  // because a warm reset must never clear it.
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      guard_freeze_q <= 1'b1;
+    end else begin
+      guard_freeze_q <= guard_freeze;
+    end
+  end
+
+  // Register every port from another central unit before any logic. The
+  // status stage resets to guarded and recovering like the fabric stages.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_access_snap_req_q <= '0;
+      fabric_access_table_req_q <= '0;
+      sched_access_status_q <= '0;
+      fabric_access_status_q <= {NUM_PARTITIONS{SLICE_STATUS_RESET}};
+      diag_access_log_q <= '0;
+      diag_access_irq_q <= '0;
+      diag_access_result_q <= '0;
+    end else begin
+      sched_access_snap_req_q <= sched_access_snap_req;
+      fabric_access_table_req_q <= fabric_access_table_req;
+      sched_access_status_q <= sched_access_status;
+      fabric_access_status_q <= fabric_access_status;
+      diag_access_log_q <= diag_access_log;
+      diag_access_irq_q <= diag_access_irq;
+      diag_access_result_q <= diag_access_result;
+    end
+  end
 
   // APB port
   blh_apb_slave u_apb (
@@ -148,7 +199,7 @@ module blh_access
       .clk            (clk),
       .por_n          (por_n),
       .rst_n          (rst_n),
-      .guard_freeze   (guard_freeze),
+      .guard_freeze   (guard_freeze_q),
       .tap_req        (tap_req),
       .tap_grant      (tap_grant),
       .tap_write_error(tap_write_error),
@@ -159,7 +210,7 @@ module blh_access
   blh_regfile u_regfile (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .guard_freeze           (guard_freeze),
+      .guard_freeze           (guard_freeze_q),
       .apb_req                (apb_req),
       .apb_decode             (apb_decode),
       .apb_grant              (apb_grant),
@@ -185,11 +236,11 @@ module blh_access
       .access_diag_irq_clear  (access_diag_irq_clear),
       .access_diag_irq_enable (access_diag_irq_enable),
       .access_diag_log_pop    (access_diag_log_pop),
-      .sched_access_status    (sched_access_status),
-      .fabric_access_status   (fabric_access_status),
-      .diag_access_log        (diag_access_log),
-      .diag_access_irq        (diag_access_irq),
-      .diag_access_result     (diag_access_result)
+      .sched_access_status    (sched_access_status_q),
+      .fabric_access_status   (fabric_access_status_q),
+      .diag_access_log        (diag_access_log_q),
+      .diag_access_irq        (diag_access_irq_q),
+      .diag_access_result     (diag_access_result_q)
   );
 
   // Shadow table, the register ports never use it while a snapshot copies
@@ -212,8 +263,8 @@ module blh_access
   blh_snapshot u_snapshot (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .sched_access_snap_req    (sched_access_snap_req),
-      .access_sched_snap_ready  (access_sched_snap_ready),
+      .sched_access_snap_req    (sched_access_snap_req_q),
+      .access_sched_snap_ready  (snap_ready),
       .access_sched_snap_rsp    (access_sched_snap_rsp),
       .access_fabric_snap_word  (access_fabric_snap_word),
       .cfg_run                  (cfg_run),
@@ -225,9 +276,51 @@ module blh_access
       .shadow_enable            (snap_shadow_enable),
       .shadow_addr              (snap_shadow_addr),
       .shadow_read_data         (shadow_read_data),
-      .fabric_access_table_req  (fabric_access_table_req),
-      .access_fabric_table_ready(access_fabric_table_ready),
+      .fabric_access_table_req  (table_req),
+      .access_fabric_table_ready(table_ready),
       .access_fabric_table_rsp  (access_fabric_table_rsp)
   );
+
+  // Tell the scheduler from a flop that its request was taken. It holds the
+  // request until it sees this, which is well inside the shortest snapshot,
+  // so the engine never takes one request twice.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_taken_q <= 1'b0;
+    end else begin
+      snap_taken_q <= sched_access_snap_req_q.valid && snap_ready;
+    end
+  end
+
+  assign access_sched_snap_taken = snap_taken_q;
+
+  // Queue the table read requests of the fabric, which sends one only with
+  // a credit for a free entry, and return a credit as each one is taken
+  blh_fifo #(
+      .DEPTH (TABLE_REQ_DEPTH),
+      .data_t(logic [PART_W+INTERVAL_W-1:0])
+  ) u_table_req_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(fabric_access_table_req_q.valid),
+      .push_ready(table_queue_room),
+      .push_data ({fabric_access_table_req_q.partition, fabric_access_table_req_q.entry}),
+      .pop_valid (table_req.valid),
+      .pop_ready (table_ready),
+      .pop_data  (table_req_head),
+      .count     (table_queue_count)
+  );
+
+  assign {table_req.partition, table_req.entry} = table_req_head;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_credit_q <= 1'b0;
+    end else begin
+      table_credit_q <= table_req.valid && table_ready;
+    end
+  end
+
+  assign access_fabric_table_credit = table_credit_q;
 
 endmodule

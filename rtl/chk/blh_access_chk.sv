@@ -23,28 +23,33 @@ module blh_access_chk
     input blh_access_pkg::blh_reg_req_t                apb_req,
 
     // Snapshot
-    input logic                                snap_busy,
-    input logic             [      PART_W-1:0] snap_partition,
-    input logic             [            15:8] apb_addr,
-    input logic             [            15:8] tap_addr,
-    input logic                                tap_grant,
-    input logic                                shadow_write,
-    input blh_run_cfg_t                        snap_cfg_view,
-    input logic             [      DATA_W-1:0] snap_crc_view,
-    input blh_snap_req_t                       sched_access_snap_req,
-    input logic                                access_sched_snap_ready,
-    input logic                                snap_rsp_valid,
-    input logic                                snap_word_valid,
-    input blh_table_req_t                      fabric_access_table_req,
-    input logic                                access_fabric_table_ready,
-    input logic                                table_rsp_valid,
-    input logic             [      PART_W-1:0] table_rsp_partition,
-    input logic             [  INTERVAL_W-1:0] table_rsp_entry,
-    input blh_table_entry_t                    table_rsp_data,
-    input logic                                active_write,
-    input logic             [TABLE_ADDR_W-1:0] active_addr,
-    input blh_table_entry_t                    active_write_data,
-    input logic             [      PART_W-1:0] snap_word_partition,
+    input logic                                             snap_busy,
+    input logic             [                   PART_W-1:0] snap_partition,
+    input logic             [                         15:8] apb_addr,
+    input logic             [                         15:8] tap_addr,
+    input logic                                             tap_grant,
+    input logic                                             shadow_write,
+    input blh_run_cfg_t                                     snap_cfg_view,
+    input logic             [                   DATA_W-1:0] snap_crc_view,
+    input blh_snap_req_t                                    sched_access_snap_req,
+    input logic                                             snap_idle,
+    input blh_snap_req_t                                    snap_req_port,
+    input logic                                             snap_taken_port,
+    input logic                                             snap_rsp_valid,
+    input logic                                             snap_word_valid,
+    input blh_table_req_t                                   fabric_access_table_req,
+    input logic                                             access_fabric_table_ready,
+    input logic                                             table_queue_push,
+    input logic                                             table_queue_room,
+    input logic             [$clog2(TABLE_REQ_DEPTH+1)-1:0] table_queue_count,
+    input logic                                             table_rsp_valid,
+    input logic             [                   PART_W-1:0] table_rsp_partition,
+    input logic             [               INTERVAL_W-1:0] table_rsp_entry,
+    input blh_table_entry_t                                 table_rsp_data,
+    input logic                                             active_write,
+    input logic             [             TABLE_ADDR_W-1:0] active_addr,
+    input blh_table_entry_t                                 active_write_data,
+    input logic             [                   PART_W-1:0] snap_word_partition,
 
     // TAP handshake
     input logic                   tck,
@@ -184,19 +189,26 @@ module blh_access_chk
   snapshot_words_only_while_busy :
   assert property (@(posedge clk) disable iff (reset_active) snap_word_valid |-> $past(snap_busy));
 
+  // The scheduler holds a request until it has seen it taken, which its port
+  // register shows a cycle after Access
   snapshot_request_held :
   assume property (@(posedge clk) disable iff (reset_active)
-      sched_access_snap_req.valid && !access_sched_snap_ready |=>
-      sched_access_snap_req.valid && $stable(
-      sched_access_snap_req.partition
+      snap_req_port.valid && !snap_taken_port && !$past(
+      snap_taken_port
+  ) |=> snap_req_port.valid && $stable(
+      snap_req_port.partition
   ));
+
+  // The fabric sends table requests only with a credit
+  table_queue_never_full :
+  assert property (@(posedge clk) disable iff (reset_active) table_queue_push |-> table_queue_room);
 
   // Record the partition whose snapshot the scheduler asked for
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snap_owner_valid_q <= 1'b0;
       snap_owner_q <= '0;
-    end else if (sched_access_snap_req.valid && access_sched_snap_ready) begin
+    end else if (sched_access_snap_req.valid && snap_idle) begin
       snap_owner_valid_q <= 1'b1;
       snap_owner_q <= sched_access_snap_req.partition;
     end else if (snap_rsp_valid) begin
@@ -409,6 +421,9 @@ module blh_access_chk
   cover property (@(posedge clk) disable iff (reset_active)
       fabric_access_table_req.valid && !access_fabric_table_ready);
 
+  table_requests_queued :
+  cover property (@(posedge clk) disable iff (reset_active) table_queue_count > 1);
+
   same_cycle_writes :
   cover property (@(posedge clk) disable iff (reset_active) apb_grant && tap_grant);
 
@@ -418,7 +433,7 @@ bind blh_access blh_access_chk access_chk (
     .clk                      (clk),
     .por_n                    (por_n),
     .rst_n                    (rst_n),
-    .guard_freeze             (guard_freeze),
+    .guard_freeze             (guard_freeze_q),
     .PSEL                     (PSEL),
     .PENABLE                  (PENABLE),
     .PWRITE                   (PWRITE),
@@ -438,12 +453,17 @@ bind blh_access blh_access_chk access_chk (
     .shadow_write             (rf_table_enable && rf_table_write),
     .snap_cfg_view            (cfg_run[snap_partition]),
     .snap_crc_view            (cfg_expected_crc[snap_partition]),
-    .sched_access_snap_req    (sched_access_snap_req),
-    .access_sched_snap_ready  (access_sched_snap_ready),
+    .sched_access_snap_req    (sched_access_snap_req_q),
+    .snap_idle                (snap_ready),
+    .snap_req_port            (sched_access_snap_req),
+    .snap_taken_port          (access_sched_snap_taken),
     .snap_rsp_valid           (access_sched_snap_rsp.valid),
     .snap_word_valid          (access_fabric_snap_word.valid),
-    .fabric_access_table_req  (fabric_access_table_req),
-    .access_fabric_table_ready(access_fabric_table_ready),
+    .fabric_access_table_req  (table_req),
+    .access_fabric_table_ready(table_ready),
+    .table_queue_push         (fabric_access_table_req_q.valid),
+    .table_queue_room         (table_queue_room),
+    .table_queue_count        (table_queue_count),
     .table_rsp_valid          (access_fabric_table_rsp.valid),
     .table_rsp_partition      (access_fabric_table_rsp.partition),
     .table_rsp_entry          (access_fabric_table_rsp.entry),

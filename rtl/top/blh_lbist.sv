@@ -70,7 +70,7 @@ module blh_lbist
   blh_sched_cfg_t access_sched_cfg;
   blh_sw_cmd_t access_sched_cmd;
   blh_snap_req_t sched_access_snap_req;
-  logic access_sched_snap_ready;
+  logic access_sched_snap_taken;
   blh_snap_rsp_t access_sched_snap_rsp;
   blh_sched_status_t sched_access_status;
 
@@ -79,7 +79,7 @@ module blh_lbist
   blh_glb_cfg_t access_fabric_glb_cfg;
   blh_ate_owner_t [NUM_GROUPS-1:0] access_fabric_ate_owner;
   blh_table_req_t fabric_access_table_req;
-  logic access_fabric_table_ready;
+  logic access_fabric_table_credit;
   blh_table_rsp_t access_fabric_table_rsp;
 
   // Diag to Access and scheduler
@@ -97,7 +97,7 @@ module blh_lbist
   logic [NUM_PARTITIONS-1:0] diag_fabric_rerun_grant;
   blh_slice_status_t [NUM_PARTITIONS-1:0] fabric_central_status;
   blh_record_msg_t fabric_diag_record;
-  logic diag_fabric_record_ready;
+  logic diag_fabric_record_credit;
 
   // Fabric to slices
   blh_slice_down_t [NUM_PARTITIONS-1:0] fabric_slice_down;
@@ -143,13 +143,13 @@ module blh_lbist
       .access_sched_cfg         (access_sched_cfg),
       .access_sched_cmd         (access_sched_cmd),
       .sched_access_snap_req    (sched_access_snap_req),
-      .access_sched_snap_ready  (access_sched_snap_ready),
+      .access_sched_snap_taken  (access_sched_snap_taken),
       .access_sched_snap_rsp    (access_sched_snap_rsp),
       .access_fabric_snap_word  (access_fabric_snap_word),
       .access_fabric_glb_cfg    (access_fabric_glb_cfg),
       .access_fabric_ate_owner  (access_fabric_ate_owner),
       .fabric_access_table_req  (fabric_access_table_req),
-      .access_fabric_table_ready(access_fabric_table_ready),
+      .access_fabric_table_credit(access_fabric_table_credit),
       .access_fabric_table_rsp  (access_fabric_table_rsp),
       .sched_access_status      (sched_access_status),
       .fabric_access_status     (fabric_central_status),
@@ -170,7 +170,7 @@ module blh_lbist
       .access_sched_cfg         (access_sched_cfg),
       .access_sched_cmd         (access_sched_cmd),
       .sched_access_snap_req    (sched_access_snap_req),
-      .access_sched_snap_ready  (access_sched_snap_ready),
+      .access_sched_snap_taken  (access_sched_snap_taken),
       .access_sched_snap_rsp    (access_sched_snap_rsp),
       .sched_fabric_ctrl        (sched_fabric_ctrl),
       .fabric_sched_status      (fabric_central_status),
@@ -185,7 +185,7 @@ module blh_lbist
       .por_n                    (por_n),
       .rst_n                    (reset_core_rst_n),
       .fabric_diag_record       (fabric_diag_record),
-      .diag_fabric_record_ready (diag_fabric_record_ready),
+      .diag_fabric_record_credit(diag_fabric_record_credit),
       .fabric_diag_status       (fabric_central_status),
       .diag_fabric_rerun_grant  (diag_fabric_rerun_grant),
       .sched_diag_end           (sched_diag_end),
@@ -217,11 +217,11 @@ module blh_lbist
       .access_fabric_glb_cfg    (access_fabric_glb_cfg),
       .access_fabric_ate_owner  (access_fabric_ate_owner),
       .fabric_access_table_req  (fabric_access_table_req),
-      .access_fabric_table_ready(access_fabric_table_ready),
+      .access_fabric_table_credit(access_fabric_table_credit),
       .access_fabric_table_rsp  (access_fabric_table_rsp),
       .fabric_central_status    (fabric_central_status),
       .fabric_diag_record       (fabric_diag_record),
-      .diag_fabric_record_ready (diag_fabric_record_ready),
+      .diag_fabric_record_credit(diag_fabric_record_credit),
       .ate_in_valid             (ate_in_valid),
       .ate_in_ready             (ate_in_ready),
       .ate_in_data              (ate_in_data),

@@ -39,12 +39,14 @@ module blh_access_snapshot_formal
   logic tdo_en;
   blh_sched_cfg_t access_sched_cfg;
   blh_sw_cmd_t access_sched_cmd;
-  logic access_sched_snap_ready;
+  logic access_sched_snap_taken;
   blh_snap_rsp_t access_sched_snap_rsp;
   blh_snap_word_t access_fabric_snap_word;
   blh_glb_cfg_t access_fabric_glb_cfg;
   blh_ate_owner_t [NUM_GROUPS-1:0] access_fabric_ate_owner;
-  logic access_fabric_table_ready;
+  logic access_fabric_table_credit;
+  localparam int unsigned TABLE_CREDIT_W = $clog2(TABLE_REQ_DEPTH + 1);
+  logic [TABLE_CREDIT_W-1:0] table_credits_q;
   blh_table_rsp_t access_fabric_table_rsp;
   logic access_diag_log_pop;
   blh_irq_t access_diag_irq_clear;
@@ -110,13 +112,13 @@ module blh_access_snapshot_formal
       .access_sched_cfg         (access_sched_cfg),
       .access_sched_cmd         (access_sched_cmd),
       .sched_access_snap_req    (sched_access_snap_req),
-      .access_sched_snap_ready  (access_sched_snap_ready),
+      .access_sched_snap_taken  (access_sched_snap_taken),
       .access_sched_snap_rsp    (access_sched_snap_rsp),
       .access_fabric_snap_word  (access_fabric_snap_word),
       .access_fabric_glb_cfg    (access_fabric_glb_cfg),
       .access_fabric_ate_owner  (access_fabric_ate_owner),
       .fabric_access_table_req  (fabric_access_table_req),
-      .access_fabric_table_ready(access_fabric_table_ready),
+      .access_fabric_table_credit(access_fabric_table_credit),
       .access_fabric_table_rsp  (access_fabric_table_rsp),
       .sched_access_status      (sched_access_status),
       .fabric_access_status     (fabric_access_status),
@@ -162,7 +164,8 @@ module blh_access_snapshot_formal
   );
 
   // Request snapshots as the scheduler does: held until taken, and never for
-  // a partition whose run is still in progress
+  // a partition whose run is still in progress. A partition is under snapshot
+  // from the cycle Access takes its request, behind the port register.
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       snap_pending_q <= 1'b0;
@@ -170,11 +173,11 @@ module blh_access_snapshot_formal
       running_q <= '0;
       snapping_q <= '0;
     end else begin
-      snap_pending_q <= sched_access_snap_req.valid && !access_sched_snap_ready;
+      snap_pending_q <= sched_access_snap_req.valid && !access_sched_snap_taken;
       snap_req_q <= sched_access_snap_req;
       for (int unsigned p = 0; p < P; p++) begin
-        if (sched_access_snap_req.valid && access_sched_snap_ready &&
-            (sched_access_snap_req.partition == PART_W'(p))) begin
+        if (u_access.sched_access_snap_req_q.valid && u_access.snap_ready &&
+            (u_access.sched_access_snap_req_q.partition == PART_W'(p))) begin
           snapping_q[p] <= 1'b1;
         end else if (access_sched_snap_rsp.valid &&
                      (access_sched_snap_rsp.partition == PART_W'(p))) begin
@@ -195,7 +198,7 @@ module blh_access_snapshot_formal
       if (snap_pending_q) begin
         assume (sched_access_snap_req == snap_req_q);
       end
-      if (sched_access_snap_req.valid) begin
+      if (sched_access_snap_req.valid && !snap_pending_q) begin
         assume (!running_q[sched_access_snap_req.partition]);
         assume (!snapping_q[sched_access_snap_req.partition]);
       end
@@ -248,8 +251,8 @@ module blh_access_snapshot_formal
     end else begin
       watched_read_q <= {
         watched_read_q[0],
-        fabric_access_table_req.valid && access_fabric_table_ready &&
-            ({fabric_access_table_req.partition, fabric_access_table_req.entry} == watched)
+        u_access.table_req.valid && u_access.table_ready &&
+            ({u_access.table_req.partition, u_access.table_req.entry} == watched)
       };
       read_running_q <= {read_running_q[0], running_q[watched_partition] && entry_valid_q};
     end
@@ -395,6 +398,27 @@ module blh_access_snapshot_formal
       cover (table_written_q && watched_capture_q && u_access.u_snapshot.active_write &&
              (u_access.u_snapshot.active_addr == watched));
       cover (u_access.snap_busy && PSEL && PENABLE && PADDR[15] && !PREADY);
+    end
+  end
+
+  // Send table reads only with a credit, as the fabric does
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      table_credits_q <= TABLE_CREDIT_W'(TABLE_REQ_DEPTH);
+    end else begin
+      table_credits_q <= table_credits_q - TABLE_CREDIT_W'(fabric_access_table_req.valid) +
+          TABLE_CREDIT_W'(access_fabric_table_credit);
+    end
+  end
+
+  always_comb begin
+    if (started_q && core_rst_n) begin
+      if (table_credits_q == '0) begin
+        assume (!fabric_access_table_req.valid);
+      end
+      assert (int'(table_credits_q) + int'(u_access.table_queue_count) +
+              int'(u_access.fabric_access_table_req_q.valid) + int'(u_access.table_credit_q) ==
+              int'(TABLE_REQ_DEPTH));
     end
   end
 

@@ -38,12 +38,14 @@ module blh_apb_formal
   logic tdo_en;
   blh_sched_cfg_t access_sched_cfg;
   blh_sw_cmd_t access_sched_cmd;
-  logic access_sched_snap_ready;
+  logic access_sched_snap_taken;
   blh_snap_rsp_t access_sched_snap_rsp;
   blh_snap_word_t access_fabric_snap_word;
   blh_glb_cfg_t access_fabric_glb_cfg;
   blh_ate_owner_t [NUM_GROUPS-1:0] access_fabric_ate_owner;
-  logic access_fabric_table_ready;
+  logic access_fabric_table_credit;
+  localparam int unsigned TABLE_CREDIT_W = $clog2(TABLE_REQ_DEPTH + 1);
+  logic [TABLE_CREDIT_W-1:0] table_credits_q;
   blh_table_rsp_t access_fabric_table_rsp;
   logic access_diag_log_pop;
   blh_irq_t access_diag_irq_clear;
@@ -97,13 +99,13 @@ module blh_apb_formal
       .access_sched_cfg         (access_sched_cfg),
       .access_sched_cmd         (access_sched_cmd),
       .sched_access_snap_req    (sched_access_snap_req),
-      .access_sched_snap_ready  (access_sched_snap_ready),
+      .access_sched_snap_taken  (access_sched_snap_taken),
       .access_sched_snap_rsp    (access_sched_snap_rsp),
       .access_fabric_snap_word  (access_fabric_snap_word),
       .access_fabric_glb_cfg    (access_fabric_glb_cfg),
       .access_fabric_ate_owner  (access_fabric_ate_owner),
       .fabric_access_table_req  (fabric_access_table_req),
-      .access_fabric_table_ready(access_fabric_table_ready),
+      .access_fabric_table_credit(access_fabric_table_credit),
       .access_fabric_table_rsp  (access_fabric_table_rsp),
       .sched_access_status      (sched_access_status),
       .fabric_access_status     (fabric_access_status),
@@ -154,7 +156,7 @@ module blh_apb_formal
       snap_pending_q <= 1'b0;
       snap_req_q <= '0;
     end else begin
-      snap_pending_q <= sched_access_snap_req.valid && !access_sched_snap_ready && core_rst_n;
+      snap_pending_q <= sched_access_snap_req.valid && !access_sched_snap_taken && core_rst_n;
       snap_req_q <= sched_access_snap_req;
     end
   end
@@ -293,6 +295,27 @@ module blh_apb_formal
       cover (fresh_q && PREADY);
       cover (u_access.snap_busy && PSEL && PENABLE && !PREADY && PADDR[15]);
       cover (PREADY && PSLVERR && PWRITE);
+    end
+  end
+
+  // Send table reads only with a credit, as the fabric does
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      table_credits_q <= TABLE_CREDIT_W'(TABLE_REQ_DEPTH);
+    end else begin
+      table_credits_q <= table_credits_q - TABLE_CREDIT_W'(fabric_access_table_req.valid) +
+          TABLE_CREDIT_W'(access_fabric_table_credit);
+    end
+  end
+
+  always_comb begin
+    if (started_q && core_rst_n) begin
+      if (table_credits_q == '0) begin
+        assume (!fabric_access_table_req.valid);
+      end
+      assert (int'(table_credits_q) + int'(u_access.table_queue_count) +
+              int'(u_access.fabric_access_table_req_q.valid) + int'(u_access.table_credit_q) ==
+              int'(TABLE_REQ_DEPTH));
     end
   end
 

@@ -2,6 +2,7 @@ rtl/blh_pkg.sv
 rtl/common/blh_sync.sv
 rtl/common/blh_reset_sync.sv
 rtl/common/blh_ram_1p.sv
+rtl/common/blh_fifo.sv
 rtl/access/blh_access_pkg.sv
 rtl/access/blh_reg_decode.sv
 rtl/access/blh_table_stage.sv

@@ -34,7 +34,7 @@ interface access_if;
   blh_sched_cfg_t access_sched_cfg;
   blh_sw_cmd_t access_sched_cmd;
   blh_snap_req_t sched_access_snap_req;
-  logic access_sched_snap_ready;
+  logic access_sched_snap_taken;
   blh_snap_rsp_t access_sched_snap_rsp;
   blh_sched_status_t sched_access_status;
 
@@ -43,7 +43,7 @@ interface access_if;
   blh_glb_cfg_t access_fabric_glb_cfg;
   blh_ate_owner_t [NUM_GROUPS-1:0] access_fabric_ate_owner;
   blh_table_req_t fabric_access_table_req;
-  logic access_fabric_table_ready;
+  logic access_fabric_table_credit;
   blh_table_rsp_t access_fabric_table_rsp;
   blh_slice_status_t [NUM_PARTITIONS-1:0] fabric_access_status;
 
@@ -57,6 +57,7 @@ interface access_if;
 
   // Probes used only to line up same-cycle cases and count them
   logic probe_req_clk;
+  logic probe_req_first;
   logic probe_apb_grant;
   logic probe_tap_grant;
 

@@ -812,7 +812,7 @@ package access_tb_pkg;
                   vif.access_fabric_table_rsp.partition, vif.access_fabric_table_rsp.entry));
             if (table_requests_open > 0) table_requests_open--;
           end
-          if (vif.fabric_access_table_req.valid && vif.access_fabric_table_ready) begin
+          if (vif.access_fabric_table_credit) begin
             table_requests_open++;
           end
         end
@@ -1083,7 +1083,7 @@ package access_tb_pkg;
     task automatic snapshot_request(int partition, output longint accept_cycle);
       vif.sched_access_snap_req.valid = 1;
       vif.sched_access_snap_req.partition = PART_W'(partition);
-      while (!vif.access_sched_snap_ready) @(negedge vif.clk);
+      while (!vif.access_sched_snap_taken) @(negedge vif.clk);
       accept_cycle = cycle;
       @(negedge vif.clk);
       vif.sched_access_snap_req = '0;
@@ -1152,14 +1152,14 @@ package access_tb_pkg;
       vif.fabric_access_table_req.valid = 1;
       vif.fabric_access_table_req.partition = PART_W'(partition);
       vif.fabric_access_table_req.entry = 4'(entry);
-      while (!vif.access_fabric_table_ready) @(negedge vif.clk);
-      accept_cycle = cycle;
       @(negedge vif.clk);
       vif.fabric_access_table_req = '0;
+      while (!vif.access_fabric_table_credit) @(negedge vif.clk);
+      accept_cycle = cycle;
       repeat (3) @(negedge vif.clk);
       check(seen_table_rsp.size() == 1, $sformatf("%s: one prefetch reply", label));
       if (seen_table_rsp.size() == 1) begin
-        check(seen_table_rsp_cycle[0] == accept_cycle + 2, $sformatf(
+        check(seen_table_rsp_cycle[0] == accept_cycle + 1, $sformatf(
               "%s: prefetch latency %0d", label, seen_table_rsp_cycle[0] - accept_cycle));
         check(seen_table_rsp[0].data == model.active[partition*16+entry], $sformatf(
               "%s: prefetch data of %0d.%0d", label, partition, entry));
@@ -1769,7 +1769,9 @@ package access_tb_pkg;
             vif.fabric_access_table_req.entry = 4'(index % 16);
             request_cycle = cycle;
             responses_before = seen_rsp.size();
-            while (!vif.access_fabric_table_ready) @(negedge vif.clk);
+            @(negedge vif.clk);
+            vif.fabric_access_table_req = '0;
+            while (!vif.access_fabric_table_credit) @(negedge vif.clk);
             accept_cycle = cycle;
             waits = int'(accept_cycle - request_cycle);
             if (waits > max_waits) max_waits = waits;
@@ -1778,10 +1780,8 @@ package access_tb_pkg;
                   index,
                   seen_rsp.size() - responses_before
                   ));
-            check(waits <= MAX_INTERVALS + 8, $sformatf(
+            check(waits <= MAX_INTERVALS + 8 + UNIT_ROUND_TRIP, $sformatf(
                   "prefetch %0d waited %0d cycles", index, waits));
-            @(negedge vif.clk);
-            vif.fabric_access_table_req = '0;
             repeat (2) @(negedge vif.clk);
             check(
                 seen_table_rsp.size() == 1 &&
@@ -2417,7 +2417,7 @@ package access_tb_pkg;
           end
           begin
             guard = 0;
-            while (!vif.probe_req_clk && guard < 5000) begin
+            while (!vif.probe_req_first && guard < 5000) begin
               @(negedge vif.clk);
               guard++;
             end

@@ -37,13 +37,13 @@ module tb_access;
       .access_sched_cfg         (vif.access_sched_cfg),
       .access_sched_cmd         (vif.access_sched_cmd),
       .sched_access_snap_req    (vif.sched_access_snap_req),
-      .access_sched_snap_ready  (vif.access_sched_snap_ready),
+      .access_sched_snap_taken  (vif.access_sched_snap_taken),
       .access_sched_snap_rsp    (vif.access_sched_snap_rsp),
       .access_fabric_snap_word  (vif.access_fabric_snap_word),
       .access_fabric_glb_cfg    (vif.access_fabric_glb_cfg),
       .access_fabric_ate_owner  (vif.access_fabric_ate_owner),
       .fabric_access_table_req  (vif.fabric_access_table_req),
-      .access_fabric_table_ready(vif.access_fabric_table_ready),
+      .access_fabric_table_credit(vif.access_fabric_table_credit),
       .access_fabric_table_rsp  (vif.access_fabric_table_rsp),
       .sched_access_status      (vif.sched_access_status),
       .fabric_access_status     (vif.fabric_access_status),
@@ -56,6 +56,10 @@ module tb_access;
   );
 
   assign vif.probe_req_clk   = dut.u_bridge.req_clk;
+
+  // The TAP request at the first synchronizer stage. A snapshot requested
+  // on it passes the Access port register as the request passes the second.
+  assign vif.probe_req_first = dut.u_bridge.u_req_sync.sync_q[0];
   assign vif.probe_apb_grant = dut.u_regfile.apb_grant;
   assign vif.probe_tap_grant = dut.u_regfile.tap_grant;
 
