@@ -207,7 +207,7 @@ module blh_apb_formal
         assert (core_rst_n);
       end
       if (apb_landing) begin
-        assert (core_rst_n && !guard_freeze);
+        assert (core_rst_n && !u_access.guard_freeze_q);
       end
     end
   end
@@ -281,8 +281,8 @@ module blh_apb_formal
       frozen_q <= 1'b0;
       fresh_q  <= 1'b0;
     end else begin
-      frozen_q <= guard_freeze;
-      if (frozen_q && !guard_freeze) begin
+      frozen_q <= u_access.guard_freeze_q;
+      if (frozen_q && !u_access.guard_freeze_q) begin
         fresh_q <= PSEL && !PENABLE && PWRITE;
       end else if (PREADY) begin
         fresh_q <= 1'b0;

@@ -22,7 +22,7 @@ module blh_fail_log_formal
   localparam int unsigned DROP_W = 16;
   localparam int unsigned DROP_SUM_W = $clog2(P + 1);
 
-  logic diag_fabric_record_ready;
+  logic diag_fabric_record_credit;
   logic [P-1:0] diag_fabric_rerun_grant;
   logic [P-1:0] diag_sched_report_pending;
   logic [P-1:0] sm_done;
@@ -37,6 +37,7 @@ module blh_fail_log_formal
   blh_part_result_t [P-1:0] diag_access_result;
 
   logic started_q = 1'b0;
+  logic [COUNT_W-1:0] credits_q;
   logic push_fire;
   logic pop_fire;
   logic tracking_q;
@@ -44,6 +45,7 @@ module blh_fail_log_formal
   logic [COUNT_W-1:0] ahead_q;
   logic [PTR_W-1:0] tracked_slot;
   logic [DROP_SUM_W-1:0] drops_now;
+  logic [DROP_SUM_W-1:0] drops_now_q;
   logic [DROP_SUM_W-1:0] drops_seen_q;
   logic [DROP_W:0] drop_total;
   logic [DROP_W-1:0] expected_dropped_q;
@@ -53,7 +55,7 @@ module blh_fail_log_formal
       .por_n                    (rst_n),
       .rst_n                    (rst_n),
       .fabric_diag_record       (fabric_diag_record),
-      .diag_fabric_record_ready (diag_fabric_record_ready),
+      .diag_fabric_record_credit(diag_fabric_record_credit),
       .fabric_diag_status       (fabric_diag_status),
       .diag_fabric_rerun_grant  (diag_fabric_rerun_grant),
       .sched_diag_end           (sched_diag_end),
@@ -85,10 +87,27 @@ module blh_fail_log_formal
     end
   end
 
-  assign push_fire = fabric_diag_record.valid && diag_fabric_record_ready;
-  assign pop_fire  = access_diag_log_pop && diag_access_log.not_empty;
+  // Send records only with a credit for a free log entry, as the fabric does
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credits_q <= COUNT_W'(LOG_DEPTH);
+    end else begin
+      credits_q <= credits_q - COUNT_W'(fabric_diag_record.valid) +
+          COUNT_W'(diag_fabric_record_credit);
+    end
+  end
 
-  // Follow one accepted record, chosen freely
+  always_comb begin
+    if (started_q && rst_n && (credits_q == '0)) begin
+      assume (!fabric_diag_record.valid);
+    end
+  end
+
+  // Records enter and leave the log behind the port registers of Diag
+  assign push_fire = u_diag.log_push;
+  assign pop_fire  = u_diag.log_pop;
+
+  // Follow one record into the log, chosen freely
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tracking_q <= 1'b0;
@@ -104,7 +123,7 @@ module blh_fail_log_formal
       end
     end else if (push_fire && track_select) begin
       tracking_q <= 1'b1;
-      tracked_q  <= fabric_diag_record.record;
+      tracked_q  <= u_diag.fabric_diag_record_q.record;
       ahead_q    <= COUNT_W'(diag_access_log.entries) - (pop_fire ? 1'b1 : 1'b0);
     end
   end
@@ -120,7 +139,9 @@ module blh_fail_log_formal
       end
       assert (int'(diag_access_log.entries) <= int'(LOG_DEPTH));
       assert (diag_access_log.not_empty == (diag_access_log.entries != '0));
-      assert (diag_fabric_record_ready == (int'(diag_access_log.entries) < int'(LOG_DEPTH)));
+      assert (int'(credits_q) + int'(diag_access_log.entries) +
+              int'(u_diag.fabric_diag_record_q.valid) + int'(u_diag.record_credit_q) ==
+              int'(LOG_DEPTH));
     end
   end
 
@@ -136,10 +157,12 @@ module blh_fail_log_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      drops_now_q <= '0;
       drops_seen_q <= '0;
       expected_dropped_q <= '0;
     end else begin
-      drops_seen_q <= drops_now;
+      drops_now_q <= drops_now;
+      drops_seen_q <= drops_now_q;
       expected_dropped_q <= drop_total[DROP_W] ? '1 : drop_total[DROP_W-1:0];
     end
   end
@@ -151,23 +174,33 @@ module blh_fail_log_formal
   end
 
   // Check the state that makes the proof inductive
-  assign tracked_slot = u_diag.u_log.read_ptr_q + PTR_W'(ahead_q);
+  assign tracked_slot = u_diag.u_log.read_ptr_q + PTR_W'(ahead_q - 1'b1);
 
   always_comb begin
     if (rst_n) begin
       assert (PTR_W'(u_diag.u_log.write_ptr_q - u_diag.u_log.read_ptr_q) ==
               PTR_W'(u_diag.u_log.count_q));
+      assert (int'(diag_access_log.entries) == int'(u_diag.u_log.count_q) +
+              int'(u_diag.head_valid_q));
+      if (!u_diag.head_valid_q) begin
+        assert (u_diag.u_log.count_q == '0);
+      end
       assert (u_diag.drop_sum_q == drops_seen_q);
-      if (tracking_q) begin
-        assert (u_diag.u_log.storage_q[tracked_slot] == tracked_q);
+      assert (DROP_SUM_W'($countones(u_diag.record_dropped)) == drops_now_q);
+      if (tracking_q && (ahead_q == '0)) begin
+        assert (u_diag.head_valid_q && (u_diag.head_q == tracked_q));
+      end
+      if (tracking_q && (ahead_q != '0)) begin
+        assert (u_diag.head_valid_q && (u_diag.u_log.storage_q[tracked_slot] == tracked_q));
       end
     end
   end
 
-  // See a full log refuse a record, and two drops in one cycle
+  // See the credits run out, the tracked record leave a full log, and two
+  // drops in one cycle
   always_comb begin
     if (rst_n) begin
-      cover (fabric_diag_record.valid && !diag_fabric_record_ready);
+      cover (credits_q == '0);
       cover (tracking_q && pop_fire && (ahead_q == '0) &&
              (int'(diag_access_log.entries) == int'(LOG_DEPTH)));
       cover ((drops_seen_q > 1) && (expected_dropped_q != '0));
