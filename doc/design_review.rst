@@ -219,11 +219,13 @@ of the physical implementation added DR-15 to DR-19.
      - Medium
      - Blocks are cut only where both sides of the cut are flops.
      - ``scripts/pnr_report.py`` checks from each large central block's
-       netlist that every port reaches a flop through buffers only
-       (``make pnr-report``). On the synthesized netlists of today's unit
-       boundaries it fails (scheduler 458, Diag 740, Access 766 and fabric 123
-       port bits, chip-facing ports included), so the cuts are not yet
-       flop-to-port. No large block has been laid out.
+       netlist that every port between blocks reaches or leaves a flop
+       through buffers only (``make synth-central-large`` on the synthesized
+       netlists, ``make pnr-report`` on the routed ones). Every unit port
+       between central units is now registered on both sides, and the
+       synthesized scheduler, Diag, fabric and Access blocks pass. Access is
+       still above the 50,000-cell limit and is not yet cut into smaller
+       blocks. No large block has been laid out.
    * - DR-18
      - The slice was closed with one external budget and no minimum delay.
        Fabric-to-slice paths of 0.1 ns meet a capture clock delayed by the

@@ -59,6 +59,7 @@ module blh_access_snapshot_formal
   logic [DATA_W-1:0] wdata_q;
   logic [DATA_W/8-1:0] strb_q;
   logic snap_pending_q;
+  logic snap_tail_q;
   blh_snap_req_t snap_req_q;
   logic [TABLE_ADDR_W-1:0] watched_q;
   logic [PART_W-1:0] watched_partition;
@@ -164,16 +165,20 @@ module blh_access_snapshot_formal
   );
 
   // Request snapshots as the scheduler does: held until taken, and never for
-  // a partition whose run is still in progress. A partition is under snapshot
-  // from the cycle Access takes its request, behind the port register.
+  // a partition whose run is still in progress. A request may stay one cycle
+  // longer, as the scheduler sees the taken flag through its port register.
+  // A partition is under snapshot from the cycle Access takes its request,
+  // behind its own port register.
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       snap_pending_q <= 1'b0;
+      snap_tail_q <= 1'b0;
       snap_req_q <= '0;
       running_q <= '0;
       snapping_q <= '0;
     end else begin
       snap_pending_q <= sched_access_snap_req.valid && !access_sched_snap_taken;
+      snap_tail_q <= sched_access_snap_req.valid && access_sched_snap_taken;
       snap_req_q <= sched_access_snap_req;
       for (int unsigned p = 0; p < P; p++) begin
         if (u_access.sched_access_snap_req_q.valid && u_access.snap_ready &&
@@ -195,10 +200,10 @@ module blh_access_snapshot_formal
 
   always_comb begin
     if (started_q && core_rst_n) begin
-      if (snap_pending_q) begin
+      if (snap_pending_q || (snap_tail_q && sched_access_snap_req.valid)) begin
         assume (sched_access_snap_req == snap_req_q);
       end
-      if (sched_access_snap_req.valid && !snap_pending_q) begin
+      if (sched_access_snap_req.valid && !snap_pending_q && !snap_tail_q) begin
         assume (!running_q[sched_access_snap_req.partition]);
         assume (!snapping_q[sched_access_snap_req.partition]);
       end
@@ -313,6 +318,29 @@ module blh_access_snapshot_formal
         assert (!u_access.snap_busy);
       end
       assert ((running_q & snapping_q) == '0);
+      assert (u_access.sched_access_snap_req_q == snap_req_q);
+      if (snap_req_q.valid && u_access.u_snapshot.snap_rsp_q.valid) begin
+        assert (snap_req_q.partition != u_access.u_snapshot.snap_rsp_q.partition);
+      end
+      if (snap_req_q.valid && u_access.snap_ready) begin
+        assert (!running_q[snap_req_q.partition] && !snapping_q[snap_req_q.partition]);
+      end
+      if (snap_req_q.valid && u_access.snap_busy &&
+          (snap_req_q.partition == u_access.snap_partition)) begin
+        assert (capture || (u_access.u_snapshot.state_q == 3'd2 &&
+                            int'(u_access.u_snapshot.word_index_q) < 3 &&
+                            !u_access.u_snapshot.words_done_q));
+      end
+      if (u_access.snap_taken_q) begin
+        assert (snap_req_q.valid && u_access.snap_busy &&
+                (snap_req_q.partition == u_access.snap_partition));
+      end
+      if (snap_tail_q) begin
+        assert (u_access.snap_busy && (snap_req_q.partition == u_access.snap_partition));
+        assert (capture || (u_access.u_snapshot.state_q == 3'd2 &&
+                            int'(u_access.u_snapshot.word_index_q) < 2 &&
+                            !u_access.u_snapshot.words_done_q));
+      end
       if (u_access.snap_busy && !capture) begin
         assert (u_access.u_snapshot.cfg_padded == cfg_captured_q);
       end

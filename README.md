@@ -158,14 +158,14 @@ of its covers. The formal build has two partitions of 32 chains of 4 flops
 | Return to mission mode only through a complete reset handshake, freeze margins at the slice flops | slice with the reset controller, formal build | proved, PDR |
 | Bounded abort, handshake timeouts release the slot | sequencer, guard and reset control; whole slice with timeouts of 0 to 5 | proved, PDR |
 | Budget, running sums, release after a trusted stopped report | scheduler, small build | proved, k-induction of length 6 |
-| Snapshot atomicity | Access, small build | proved, k-induction of length 4 |
+| Snapshot atomicity | Access, small build | bounded to depth 10, induction not closed since the unit port registers |
 | APB4 rules, no access in reset, one landing per write | Access with reset control, large build | proved, k-induction of length 6 |
 | One core access per TAP update | TAP bridge with reset control, large build | proved, k-induction of length 24 |
 | FIFO order and bounds, round-robin fairness, fail-log order and drop count | `blh_fifo` (16 x 149 bits), `blh_rr_arb` (16), Diag (large build) | proved, k-induction of length 3, 2 and 4 |
 
 ### Mutants
 
-`dv/mutants/mutants.tsv` has 94 rows (60 in control logic, 34 in data
+`dv/mutants/mutants.tsv` has 94 rows (61 in control logic, 33 in data
 paths): Access 23, common blocks 11, Diag 5, fabric 10, packages 2,
 scheduler 13, slice 28 and top level 2. `scripts/mutants.py draw` draws the
 lines per RTL file with `shuf` and picks each fault from a fixed list of
@@ -219,6 +219,28 @@ standard cells. The large build is hardened as its slice block and one block
 per central unit (`blh_access`, `blh_scheduler`, `blh_diag`, `blh_fabric`),
 and the large assembly is not routed.
 
+The large central blocks are cut only where both sides are flops. Every port
+that one central unit drives into another leaves a flop, and the receiving
+unit registers it before any logic (`UNIT_PORT_STAGES` in `blh_pkg`), so
+each crossing costs one cycle. The scheduler holds its snapshot request until
+Access shows it taken, and the fabric sends table reads and fail records
+only against credits for free entries in the request queue of Access and
+the fail log of Diag. The windows that the extra cycle lengthens are derived
+from `CENTRAL_ROUND_TRIP` and `UNIT_ROUND_TRIP`. Both builds have the same
+registers.
+
+`make synth-central-large` synthesizes each large central block with the
+flow, one at a time, and runs `scripts/pnr_report.py --synth` on the
+netlists. A block fails above 50,000 cells, about the most that routes in the
+machine's memory, or when a port between blocks is not flop-to-port: an input
+must reach only flop data pins, through buffers and inverters, and an output
+must come from a flop the same way. The ports that leave the subsystem
+(APB, TAP, `por_n`, the safety-manager port with `irq`, the ATE groups and
+`phase_ref`) are listed and not checked, because they meet the SoC rather
+than a neighbouring block, so no path is shared across a cut there, and the
+port budget of the block's SDC times them. `make pnr-report` repeats the
+check on the routed netlists.
+
 Every block has its own `config.mk` and SDC under `syn/<build>/<block>/`,
 beside the config of its parent in `syn/<build>/`. The configs share
 `syn/flow.mk` and the SDCs share `syn/ports.tcl`. `clk` closes at 1667 ps and
@@ -237,6 +259,7 @@ one-period maximum delay with no hold check on the bundled data between
 | `make pnr-central-large-<unit>` | One central unit of the large build (`access`, `scheduler`, `diag`, `fabric`) |
 | `make pnr-small` | The small build top around its slice macros (hardens the slice first) |
 | `make pnr-report` | `scripts/pnr_report.py` over the routed blocks: cells, area, utilization, setup and hold slack per corner and clock, DRC, unrouted nets and power, and the flop-to-port check of the large central blocks |
+| `make synth-central-large` | The flow's synthesis of each large central block, then `scripts/pnr_report.py --synth`: cells against the 50,000 limit and the flop-to-port check |
 | `make gls-small` | `bist_e2e` and `reset_warm_short` on the routed small netlist in Icarus |
 
 Set `FLOW_HOME` to the flow's `flow` folder. Results go to `build/pnr/`.
@@ -259,16 +282,17 @@ violation and no unrouted net. Each run took about 75 minutes and 6.5 GB on
 four threads. The large
 blocks were synthesized by the flow but not laid out.
 
-| Large block | Cells after synthesis | Port bits that are not flop-to-port |
+| Large block (`make synth-central-large`) | Cells after synthesis | Port bits between blocks that are not flop-to-port |
 |---|---|---|
 | `blh_slice` | 25,598 | not checked |
-| `blh_access` | 92,883 | 766 |
-| `blh_fabric` | 39,922 | 123 |
-| `blh_diag` | 19,885 | 740 |
-| `blh_scheduler` | 12,721 | 458 |
+| `blh_access` | 94,325 | 0 |
+| `blh_fabric` | 40,540 | 0 |
+| `blh_diag` | 21,100 | 0 |
+| `blh_scheduler` | 13,675 | 0 |
 
-The flop-to-port counts include the ports that face the chip (APB, TAP and
-ATE) as well as the cuts between central units.
+The slice figure is from the RTL before the unit port registers, which do
+not touch the slice. `blh_access` is above the 50,000-cell limit, so
+`make synth-central-large` fails on it.
 
 Whole-design timing was measured earlier from `make synth` and `make timing`
 on the RTL before the slice boundary flops, with ideal clocks and no wire
@@ -287,10 +311,14 @@ load.
   the small build top, the large slice and the large central blocks have not
   been laid out, so no figure after placement exists for the whole design
   at 600 MHz.
-- The large central units are cut at module ports that are not flop-to-port
-  (DR-17), and `blh_access` (92,883 cells) is expected to need more than the
-  machine's 24 GB to route. Both need an RTL change before the large central
-  blocks can be laid out.
+- `blh_access` has 94,325 cells after synthesis, above the 50,000 that route
+  in the machine's memory, and its register file alone has 70,029. It must
+  be cut inside the register file, for example with the per-partition
+  windows in a block of their own behind a registered write and read port,
+  which changes the register file's timing and the APB, TAP and snapshot
+  proofs. This has not been done, so the large Access block cannot be laid
+  out yet. The other large central blocks are under the limit and
+  flop-to-port.
 - `make gls-small` cannot run: no routed small netlist exists, and the
   top-level testbench does not compile in Icarus 13, which rejects the
   unpacked array parameters of `blh_pkg` and the testbench classes.
@@ -355,7 +383,7 @@ load.
   that an access cut by a TAP reset is carried out once rather than
   duplicated or completed early. The TAP controller itself still resets on
   `trst_n`.
-- The figures of 7 (small) and 9 (large) cycles by which a late `CMD_ABORT`
+- The figures of 9 (small) and 11 (large) cycles by which a late `CMD_ABORT`
   write must precede `sm_done` to give ABORTED are derived from the RTL and
   not tested.
 - The specification does not yet say that a partition never raises
