@@ -313,12 +313,14 @@ last run of ``make formal``.
        snapshot outside its run, the copy is the shadow as it stood at the
        start, and prefetches return what the snapshot wrote
      - ``blh_access``, small build
-     - Proved, k-induction of length 4
+     - Bounded to depth 10. Induction has not closed since the unit port
+       registers were added.
      - ``access_snapshot``
    * - ``PREADY`` and ``PSLVERR`` follow APB4, nothing is taken in warm
-       reset or freeze, ``PREADY`` is low in warm reset, and each transfer
-       reaches the register file once and completes before the reset asserts
-       or after it, counted across warm resets
+       reset or while Access is frozen (one cycle after the reset controller,
+       with the partition guards), ``PREADY`` is low in warm reset, and each
+       transfer reaches the register file once and completes before the reset
+       asserts or after it, counted across warm resets
      - ``blh_access`` with ``blh_reset_ctrl``, large build
      - Proved, k-induction of length 6
      - ``apb``
