@@ -45,6 +45,7 @@ RESET_PORTS = ("rst_n",)
 # Largest large central block after synthesis that routes in the machine's
 # memory, which takes about 18 GB for 60,000 cells
 SYNTH_CELL_LIMIT = 50000
+
 NUMBER = r"-?\d+(?:\.\d+)?(?:[eE][-+]?\d+)?"
 SUMMARY_LINES = {
     "design": re.compile(r"^design (\S+)$"),

@@ -372,6 +372,23 @@ load.
   except M16 and M95, which survived only in the last run and were tried
   once. They are listed in `KNOWN_SURVIVORS`, which counts ten rows with
   M69, against the requirement of at most two waivers.
+  test), M95 (a reset synchronizer's second stage reset to 1, so the slice's
+  reset releases two edges early, which no test measures at the slice's
+  flops) and M103 (the re-request class compare reversed in the
+  scheduler's request intake, which the scheduler unit test does not catch).
+  Each was tried twice except M16, M95 and M103, which survived only in the
+  last run and were tried once. They are listed in `KNOWN_SURVIVORS`, which
+  counts fourteen rows with M69, against the requirement of at most two
+  waivers.
+- The scheduler unit test fails in the large build since the unit port
+  registers (`make test-sched-large`, seed 1). At cycle 34108 every state of
+  its model holds partition 10 pending and rejects the admission of
+  partition 9, while the scheduler had already ended partition 10's request
+  with a budget refusal decided on the budget of a few cycles before. The
+  same check family fails before the change with seed 2 (partition 10
+  refused within the budget at cycle 36684). The small build passes. The
+  cause is not settled, so it is not known whether the model or the
+  scheduler is wrong.
 - An APB transfer that has not completed when the guard freezes for a warm
   reset is carried out again after the reset. A write granted in the last
   cycle before the freeze therefore takes effect twice, and a repeated table
