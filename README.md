@@ -384,11 +384,12 @@ load.
   registers (`make test-sched-large`, seed 1). At cycle 34108 every state of
   its model holds partition 10 pending and rejects the admission of
   partition 9, while the scheduler had already ended partition 10's request
-  with a budget refusal decided on the budget of a few cycles before. The
-  same check family fails before the change with seed 2 (partition 10
-  refused within the budget at cycle 36684). The small build passes. The
-  cause is not settled, so it is not known whether the model or the
-  scheduler is wrong.
+  with a budget refusal decided on the budget of a few cycles before. Seeds
+  2 and 5 fail as well, with a refusal that the scoreboard finds within the
+  budget, and seeds 3 and 4 pass. Before the change seed 1 passed, and seeds
+  2 and 5 failed the same refusal check (partition 10 at cycle 36684 and
+  partition 5 at cycle 36740). The small build passes. The cause is not
+  settled, so it is not known whether the model or the scheduler is wrong.
 - An APB transfer that has not completed when the guard freezes for a warm
   reset is carried out again after the reset. A write granted in the last
   cycle before the freeze therefore takes effect twice, and a repeated table
