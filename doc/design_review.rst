@@ -88,7 +88,7 @@ of the physical implementation added DR-15 to DR-19.
      - Medium
      - The active table returns a whole entry per read, a snapshot writes one
        entry per cycle, and each slice prefetches one interval ahead.
-     - Prefetch waits behind a snapshot are measured in ``make test-access`` (at most one snapshot). The top-level test ``dr09_boundaries`` runs every slice of each build in short intervals (one or two patterns of length 20, then 24 patterns of length 1 with no dead time) while partition 0 is admitted again and again, and prints the cycles each slice loses at its boundaries. Every slice whose interval outlasts the prefetch bound lost no cycle, as the test requires. Partition 0, whose intervals of 7 (small) and 9 (large) cycles are too short to hide a prefetch, lost at most 22 cycles in the small build with the unit port registers, and 33 in the large build before them.
+     - Prefetch waits behind a snapshot are measured in ``make test-access`` (at most one snapshot). The top-level test ``dr09_boundaries`` runs every slice of each build in short intervals (one or two patterns of length 20, then 24 patterns of length 1 with no dead time) while partition 0 is admitted again and again, and prints the cycles each slice loses at its boundaries. Every slice whose interval outlasts the prefetch bound lost no cycle, as the test requires. Partition 0, whose intervals of 7 (small) and 9 (large) cycles are too short to hide a prefetch, lost at most 22 (small) and 17 (large) cycles.
    * - DR-10
      - A diagnosis rerun logged thousands of records into a small FIFO and
        dropped them after the stall limit, often the failing one.

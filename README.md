@@ -418,12 +418,10 @@ load.
 - The compactor unit test takes its expected lanes from `blh_pkg`'s
   `compactor_lane` function, which the design also uses.
 - In `dr09_boundaries`, a partition whose intervals are too short to hide a
-  table prefetch (7 and 9 cycles) loses up to 22 cycles (small) and 33
-  (large) at a boundary while sixteen slices prefetch together. The small
-  figure is from the RTL with the unit port registers, which add a cycle to
-  each table read, and the large one from before them. The specification
-  sets no limit for loads that short, so the figure is printed and not
-  checked.
+  table prefetch (7 and 9 cycles) loses up to 22 cycles (small) and 17
+  (large) at a boundary while sixteen slices prefetch together. The
+  specification sets no limit for loads that short, so the figure is printed
+  and not checked.
 - The reference model cannot predict the outcome of an unmasked X. The X tests
   check the design's compare against signatures computed from the responses
   actually seen.
