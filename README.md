@@ -388,8 +388,13 @@ load.
   2 and 5 fail as well, with a refusal that the scoreboard finds within the
   budget, and seeds 3 and 4 pass. Before the change seed 1 passed, and seeds
   2 and 5 failed the same refusal check (partition 10 at cycle 36684 and
-  partition 5 at cycle 36740). The small build passes. The cause is not
-  settled, so it is not known whether the model or the scheduler is wrong.
+  partition 5 at cycle 36740). The small build passes. In the seed 1 case
+  the model still holds partition 10's request of cycle 34079 as unseen
+  when the refusal shows, and every state that applies it before the
+  refusal does so with the raised budget, under which the refusal is
+  illegal. The scheduler had taken that request and refused it on the
+  budget before the raise. Whether the model should allow this has not been
+  settled.
 - An APB transfer that has not completed when the guard freezes for a warm
   reset is carried out again after the reset. A write granted in the last
   cycle before the freeze therefore takes effect twice, and a repeated table
