@@ -359,10 +359,14 @@ for the pipeline:
 
 * At scan entry the first shift pulse falls no earlier than the first cycle
   in which the scan cells see 1.
-* At the exit of a run, on an abort and in recovery, ``reset_req`` rises no
-  earlier than ``N + 1`` cycles after ``part_scan_en`` falls, so the scan
-  cells see 0 before any domain clock is restored. The 64-cycle abort bound
-  holds at every depth.
+* At the exit of a run, and on an abort that finds ``part_scan_en`` high,
+  ``reset_req`` rises exactly ``N + 1`` cycles after ``part_scan_en`` falls
+  if ``reset_done`` is low, so the scan cells see 0 before any domain clock
+  is restored. On an abort that finds it already low around a capture
+  window, and in recovery, ``reset_req`` rises no earlier than ``N + 1``
+  cycles after the fall. Its cycle then depends on when the abort arrives and
+  on an open enable window, or on the guard's thaw and ``phase_ref``. The
+  64-cycle abort bound holds at every depth.
 * The depth is lost with a warm reset, so recovery, and an abort during
   recovery, wait as for depth 3.
 

@@ -1287,8 +1287,10 @@ class blh_slice_tests;
   // Scan-enable pipeline in the partition
   // ---------------------------------------------------------------------------
 
-  // Check the last exit at the scan cells against the wait its depth needs
-  function void check_exit(string name, int unsigned depth);
+  // Check the last exit at the scan cells against the wait its depth needs.
+  // A normal exit, or an abort that finds scan_en high, raises reset_req exactly
+  // depth + 1 cycles after the fall. Elsewhere that is only the earliest cycle.
+  function void check_exit(string name, int unsigned depth, bit exact);
     blh_slice_monitor monitor;
     monitor = env.monitor;
     if (monitor.reset_rise < 0) begin
@@ -1298,7 +1300,15 @@ class blh_slice_tests;
     if (monitor.cells_before_reset) begin
       blh_slice_log::error($sformatf("%s: scan cells saw scan_en 1 as reset_req rose", name));
     end
-    if (monitor.exit_gap >= 0 && monitor.exit_gap < longint'(depth + 1)) begin
+    if (exact && monitor.exit_gap != longint'(depth + 1)) begin
+      blh_slice_log::error($sformatf(
+                           "%s: reset_req rose %0d cycles after scan_en fell, depth %0d needs exactly %0d",
+                           name,
+                           monitor.exit_gap,
+                           depth,
+                           depth + 1
+                           ));
+    end else if (monitor.exit_gap >= 0 && monitor.exit_gap < longint'(depth + 1)) begin
       blh_slice_log::error($sformatf(
                            "%s: reset_req rose %0d cycles after scan_en fell, depth %0d needs %0d",
                            name,
@@ -1326,7 +1336,7 @@ class blh_slice_tests;
       run.cfg.se_depth = depth;
       run.compute();
       env.run_and_check(run);
-      check_exit(run.name, depth);
+      check_exit(run.name, depth, 1);
 
       // Mix the ratios, with exact pulse spacing
       run = env.new_run($sformatf("depth_%0d_ratios", depth), 1, 3, 5);
@@ -1336,7 +1346,7 @@ class blh_slice_tests;
       run.cfg.se_depth = depth;
       run.compute();
       env.run_and_check(run, 1, 40000);
-      check_exit(run.name, depth);
+      check_exit(run.name, depth, 1);
 
       // Shift at divider 1 with no dead time, so the port leads the last shift
       run = env.new_run($sformatf("depth_%0d_tight", depth), 1, 3, 6);
@@ -1350,7 +1360,7 @@ class blh_slice_tests;
       run.cfg.se_depth  = depth;
       run.compute();
       env.run_and_check(run, 1, 40000);
-      check_exit(run.name, depth);
+      check_exit(run.name, depth, 1);
 
       // Fail an interval and rerun it
       run = env.new_run($sformatf("depth_%0d_rerun", depth), 2, 2, 4);
@@ -1359,7 +1369,7 @@ class blh_slice_tests;
       run.cfg.se_depth = depth;
       run.compute();
       env.run_and_check(run);
-      check_exit(run.name, depth);
+      check_exit(run.name, depth, 1);
     end
   endtask
 
@@ -1390,23 +1400,28 @@ class blh_slice_tests;
       if (env.overhead_worst != run.model.overhead()) begin
         blh_slice_log::error("per-pattern overhead differs from the capture timing formula");
       end
-      check_exit(run.name, depth);
+      check_exit(run.name, depth, 1);
     end
     env.fabric.table_latency_max = 4;
   endtask
 
+  // Launch and dead-time aborts find scan_en already low for the capture
+  // window, so only the lower bound applies to their exit
   task depth_abort();
     blh_slice_point_e points[$];
     points = '{AT_SCAN_ENTRY, AT_SHIFT, AT_LAUNCH, AT_DEAD_PRE, AT_FLUSH};
-    point_se_depth = 3;
-    abort_worst = 0;
-    abort_worst_point = "";
-    foreach (points[i]) begin
-      abort_at(points[i], 0, 0);
-      check_exit($sformatf("abort_%s at depth 3", points[i].name()), 3);
+    for (int unsigned depth = 0; depth <= 3; depth++) begin
+      point_se_depth = depth;
+      abort_worst = 0;
+      abort_worst_point = "";
+      foreach (points[i]) begin
+        abort_at(points[i], 0, 0);
+        check_exit($sformatf("abort_%s at depth %0d", points[i].name(), depth), depth,
+                   !(points[i] inside {AT_LAUNCH, AT_DEAD_PRE}));
+      end
+      $display("ABORT %s build depth %0d: worst %0d cycles to clamp and reset_req (%s), bound %0d",
+               build_name(), depth, abort_worst, abort_worst_point, abort_bound);
     end
-    $display("ABORT %s build depth 3: worst %0d cycles to clamp and reset_req (%s), bound %0d",
-             build_name(), abort_worst, abort_worst_point, abort_bound);
     point_se_depth = 0;
   endtask
 
@@ -1416,14 +1431,14 @@ class blh_slice_tests;
     point_se_depth = 3;
     foreach (points[i]) begin
       warm_reset_at(points[i], 0);
-      check_exit($sformatf("recovery from %s at depth 3", points[i].name()), 3);
+      check_exit($sformatf("recovery from %s at depth 3", points[i].name()), 3, 0);
     end
     warm_reset_abort();
 
     // Recovery waits as for depth 3 whatever depth the run had
     point_se_depth = 1;
     warm_reset_at(AT_SHIFT, 0);
-    check_exit("recovery from AT_SHIFT at depth 1", 3);
+    check_exit("recovery from AT_SHIFT at depth 1", 3, 0);
     point_se_depth = 0;
   endtask
 
@@ -1456,7 +1471,7 @@ class blh_slice_tests;
                              "abort in recovery ended with %s", env.fabric.dones[0].result.name()));
       end
     end
-    check_exit(name, 3);
+    check_exit(name, 3, 0);
     restore_defaults();
     env.wait_released(5000);
     env.wait_cycles(4);
@@ -1512,7 +1527,7 @@ class blh_slice_tests;
     run.cfg.se_depth = 3;
     run.compute();
     env.run_and_check(run);
-    check_exit(run.name, 3);
+    check_exit(run.name, 3, 1);
     point_se_depth = 0;
   endtask
 
