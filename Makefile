@@ -43,7 +43,7 @@ SEED ?= 1
 
 NUM_CORES ?= $(shell nproc)
 # Mutant rows that survive or cannot be judged today, each listed in the README's known issues
-KNOWN_SURVIVORS ?= M27,M78,M84
+KNOWN_SURVIVORS ?= M27,M84
 
 
 # Mutant rows run at once, one a core, each building with two jobs

@@ -7,7 +7,8 @@ proof is a small harness module under ``dv/formal/<harness>/`` that drives
 the unit from free inputs, keeps its own auxiliary state (counters, a copy of
 the handshake seen at the ports) and checks immediate assertions. Every
 property also exists as a concurrent assertion in a bound checker under
-``rtl/chk``, so Verilator checks it in every simulation as well.
+``rtl/chk``, so Verilator checks it in every simulation as well. The drain
+property is the exception. Its checker is bound in the slice testbench only.
 
 Formal build
 ------------
@@ -29,10 +30,12 @@ Parameter                Value   Reason
 ======================== ======= ============================================
 
 The slice alone also elaborates with 8 chains, but one package serves every
-harness. The slice is instantiated only in ``dv/formal/blh_formal_slice.sv``,
-which connects it as ``blh_lbist`` does. The warm reset sequencer
-``blh_reset_ctrl`` takes its freeze lead and trail from ``blh_pkg`` and drives
-the slice's ``rst_n`` and its freeze input directly. ``phase_ref`` passes the
+harness. The ``pat_drain`` harness also has a ``prove_small`` task that
+reads the small build's package instead. The slice is instantiated only in
+``dv/formal/blh_formal_slice.sv``, which connects it as ``blh_lbist`` does.
+The warm reset sequencer ``blh_reset_ctrl`` takes its freeze lead and trail
+from ``blh_pkg`` and drives the slice's ``rst_n`` and its freeze input
+directly. ``phase_ref`` passes the
 fabric's control stages (``FABRIC_STAGES`` flops of ``blh_pipe``, reset with
 the central units), so the slice counts its phase from a reference that is
 ``FABRIC_ONE_WAY`` cycles late, as in the builds. The other fabric outputs are
@@ -78,7 +81,8 @@ Results
 All tasks passed. The times were measured on four cores with ``make formal
 FORMAL_HARNESS='part_*'`` (131 s of wall time) and ``make formal
 FORMAL_HARNESS='abort_*'`` (17 s), while other jobs loaded the machine. The
-four harnesses run together took 113 s.
+four harnesses run together took 113 s. ``make formal
+FORMAL_HARNESS=pat_drain FORMAL_JOBS=2`` took 134 s.
 
 .. list-table::
    :header-rows: 1
@@ -114,6 +118,12 @@ four harnesses run together took 113 s.
      - Proved, PDR
      - 10 s
      - ``make formal FORMAL_HARNESS=abort_slice``
+   * - No MISR result left when the drain condition holds
+     - ``blh_slice`` with ``blh_reset_ctrl``, any partition index, formal
+       build (``prove``) and small build (``prove_small``)
+     - Proved, PDR
+     - 8 s and 9 s
+     - ``make formal FORMAL_HARNESS=pat_drain``
 
 Every harness has a cover task, and each reached all of its covers.
 
@@ -124,6 +134,7 @@ part_isolation  30    step 15                 10 s
 part_release    50    step 46                 130 s
 abort_bound     40    step 28                 4 s
 abort_slice     40    step 24                 15 s
+pat_drain       50    step 49                 124 s
 =============== ===== ======================= ========
 
 The release cover after a warm reset in mid-shift sets the run time of
@@ -166,6 +177,10 @@ counterexample.
    * - The quiesce wait never expires
      - abort_slice
      - Wait within its timeout (step 14)
+   * - The pattern sequencer's settle wait is 0 cycles and its record
+       reservation count stays 0
+     - pat_drain
+     - Result left when the drain condition holds (step 29)
 
 Properties
 ----------
@@ -250,6 +265,22 @@ ends in its timeout and the scheduler releases the run's cost. The covers
 show an abort in a capture window after the launch pulse was issued and
 before the capture pulse, a quiesce timeout and a reset timeout.
 
+Drain of the pattern sequencer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A pass of the pattern sequencer counts as drained once the clock controller
+has reported drained for the 4 settle cycles, the result count equals the
+number expected for the pass, the record queue and its reservations are
+empty, the record credit is back, and no MISR result is valid. The harness
+asserts in every reachable state that the first five terms together leave no
+MISR result valid, so the last term never decides the drain. That makes the
+mutant row that drops it (M78) equivalent to the design, and its row runs
+``prove_small`` on the mutated copy. The run, table, credit and abort inputs
+from the fabric are free, snapshot words in mid-run included. The covers
+show a normal and a rerun drain completing and a result arriving in a drain
+state. The concurrent form is ``drain_after_last_result`` in the slice
+testbench's ``blh_pat_drain_chk``.
+
 Constraints
 ~~~~~~~~~~~
 
@@ -266,10 +297,10 @@ Inputs are constrained only where the specification rules them out.
      - All
      - The proofs start from a power-on reset
    * - ``top_slice_part_index`` constant, any value
-     - part_isolation, part_release, abort_slice
+     - part_isolation, part_release, abort_slice, pat_drain
      - The top level ties it per slice
    * - ``por_n`` high after the first cycle
-     - part_release, abort_slice, abort_bound
+     - part_release, abort_slice, abort_bound, pat_drain
      - ``por_n`` resets the partition too and drops the clamp by design
    * - ``reset_done`` rises only after ``reset_req`` was high and falls only
        after it was low
@@ -278,7 +309,7 @@ Inputs are constrained only where the specification rules them out.
        block can raise ``reset_req`` on a ``reset_done`` that rose unasked
        while the synchronizer still showed it low.
    * - ``phase_ref`` high one cycle in four, from any phase
-     - abort_slice, abort_bound
+     - abort_slice, abort_bound, pat_drain
      - Clocks and resets in the specification. Without it the reference
        waits never end.
    * - Quiesce and reset timeouts constant, 0 to 5

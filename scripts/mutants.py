@@ -831,7 +831,7 @@ def run_one(row, work, timeout):
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT, copy, ignore=lambda folder, names: [
         name for name in names if folder == ROOT and name in ("build", ".git")])
-    proof = test.startswith("eqy ")
+    proof = test.startswith(("eqy ", "sby "))
     moved = ""
     if path:
         status, path, index, where = place_row(row, copy)
@@ -841,13 +841,17 @@ def run_one(row, work, timeout):
         moved = f", moved to {where}" if status == "moved" else ""
         lines[index] = lines[index].replace(old, new, 1)
 
-        # Write the mutated file over the copy, or beside it for an equivalence proof
-        target = os.path.join(copy, "mutant" if proof else "", path)
+        # Write the mutated file over the copy, or beside it for an eqy proof
+        target = os.path.join(copy, "mutant" if test.startswith("eqy ") else "", path)
         os.makedirs(os.path.dirname(target), exist_ok=True)
         with open(target, "w") as handle:
             handle.writelines(lines)
-    if proof:
+    if test.startswith("eqy "):
         command = ["eqy", "-j", "2", "-f", test.split()[1], "-d", "build/eqy"]
+    elif proof:
+        # An sby row proves on the mutated copy that the changed term never
+        # decides anything, so the mutant behaves as the original
+        command = ["sby", "-f", "-d", "build/sby"] + test.split()[1:]
     else:
         # The make targets' own wall-clock limits sit above the script's, so
         # that a hang is reported as a time-out and never counted as a kill.
@@ -882,6 +886,14 @@ def run_one(row, work, timeout):
     if status is None:
         return ident, "TIMED OUT", detail, seconds
     if proof:
+        # Only a PASS status counts. FAIL, UNKNOWN, ERROR or no status at all fails.
+        if test.startswith("sby ") and status == 0:
+            status_file = os.path.join(copy, "build", "sby", "status")
+            words = []
+            if os.path.exists(status_file):
+                with open(status_file) as handle:
+                    words = handle.read().split()
+            status = 0 if words[:1] == ["PASS"] else 1
         return ident, "proved equivalent" if status == 0 else "PROOF FAILED", detail, seconds
     binary = binary_for(test)
     if binary is None or not glob.glob(os.path.join(copy, binary)):
@@ -904,7 +916,7 @@ def run(jobs, known, only, work, timeout):
     # Run each test once unmutated, because a kill means nothing if the test
     # fails anyway. Tests of one testbench share a build and run together.
     groups = {}
-    for test in sorted({row["test"] for row in rows if not row["test"].startswith("eqy ")}):
+    for test in sorted({row["test"] for row in rows if not row["test"].startswith(("eqy ", "sby "))}):
         # One base run per test, so that a failing test blocks only its own rows
         key, name = test, ""
         groups.setdefault(key, []).append((test, name))
@@ -918,7 +930,7 @@ def run(jobs, known, only, work, timeout):
             base_of[member] = ident
 
     # Start the longest tests first
-    weight = lambda row: (0 if row["test"].startswith("eqy ") else
+    weight = lambda row: (0 if row["test"].startswith(("eqy ", "sby ")) else
                           1 if row["test"].startswith("test-top") else
                           2 if row["test"].startswith("test-slice ") else 3)
     queue = sorted(bases + rows, key=weight)
@@ -976,7 +988,7 @@ def main():
     run_cmd.add_argument("--known", default="",
                          help="comma-separated rows that survive today, each a listed known issue")
     run_cmd.add_argument("--only", default="", help="comma-separated rows to run, all if empty")
-    run_cmd.add_argument("--proofs", action="store_true", help="run only the eqy rows")
+    run_cmd.add_argument("--proofs", action="store_true", help="run only the eqy and sby rows")
     run_cmd.add_argument("--timeout", type=int, default=420,
                          help="wall-clock limit per test row in seconds, twice that per proof")
     run_cmd.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"),
@@ -992,7 +1004,7 @@ def main():
     split = lambda text: set(item.strip() for item in text.split(",") if item.strip())
     only = split(args.only)
     if args.proofs:
-        only = {row["id"] for row in read_table() if row["test"].startswith("eqy ")} & (only or {
+        only = {row["id"] for row in read_table() if row["test"].startswith(("eqy ", "sby "))} & (only or {
             row["id"] for row in read_table()})
     return run(args.jobs, split(args.known), only, os.path.abspath(args.work), args.timeout)
 

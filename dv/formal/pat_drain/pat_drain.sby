@@ -1,0 +1,47 @@
+# Pattern sequencer drain proof on the slice
+
+[tasks]
+prove
+prove_small
+cover
+
+[options]
+prove: mode prove
+prove: depth 1
+prove_small: mode prove
+prove_small: depth 1
+cover: mode cover
+cover: depth 50
+multiclock off
+
+[engines]
+prove: abc pdr
+prove_small: abc pdr
+cover: smtbmc yices
+
+[script]
+~prove_small: read_slang --top blh_formal_pat_drain blh_build_pkg_formal.sv blh_pkg.sv blh_sync.sv blh_sync_hold.sv blh_reset_sync.sv blh_fifo.sv blh_pipe.sv blh_reset_ctrl.sv blh_part_guard.sv blh_part_seq.sv blh_prpg.sv blh_decomp.sv blh_compactor.sv blh_misr.sv blh_clk_ctrl.sv blh_pat_seq.sv blh_slice.sv blh_formal_slice.sv blh_formal_pat_drain.sv
+prove_small: read_slang --top blh_formal_pat_drain blh_build_pkg.sv blh_pkg.sv blh_sync.sv blh_sync_hold.sv blh_reset_sync.sv blh_fifo.sv blh_pipe.sv blh_reset_ctrl.sv blh_part_guard.sv blh_part_seq.sv blh_prpg.sv blh_decomp.sv blh_compactor.sv blh_misr.sv blh_clk_ctrl.sv blh_pat_seq.sv blh_slice.sv blh_formal_slice.sv blh_formal_pat_drain.sv
+prep -top blh_formal_pat_drain
+
+[files]
+dv/formal/blh_build_pkg_formal.sv
+rtl/build/small/blh_build_pkg.sv
+rtl/blh_pkg.sv
+rtl/common/blh_sync.sv
+rtl/common/blh_sync_hold.sv
+rtl/common/blh_reset_sync.sv
+rtl/common/blh_fifo.sv
+rtl/common/blh_pipe.sv
+rtl/common/blh_reset_ctrl.sv
+rtl/slice/blh_part_guard.sv
+rtl/slice/blh_part_seq.sv
+rtl/slice/blh_prpg.sv
+rtl/slice/blh_decomp.sv
+rtl/slice/blh_compactor.sv
+rtl/slice/blh_misr.sv
+rtl/slice/blh_clk_ctrl.sv
+rtl/slice/blh_pat_seq.sv
+rtl/slice/blh_slice.sv
+dv/formal/blh_formal_slice.sv
+dv/formal/pat_drain/blh_formal_pat_drain.sv

@@ -112,7 +112,7 @@ would need about 96 minutes. Every target ends with a line `N passed, N failed`.
 | `elab` | Yosys reads each build and rejects latches, combinational loops, undriven and multiply driven nets |
 | `test` | The unit tests, the slice-level tests, the top-level tests on both builds, the galois and kyupy flows and the fault-coverage measurement |
 | `formal` | The SymbiYosys proofs of `dv/formal/*/*.sby`, four tasks at a time (`doc/formal.rst`) |
-| `mutants` | The one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of the repository and run against its test, or proved equivalent with eqy where its test column names an `eqy` configuration. `make mutants` first checks that every row still finds its line, and runs one row per core |
+| `mutants` | The one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of the repository and run against its test, or proved equivalent where its test column names an `eqy` configuration or an `sby` task. `make mutants` first checks that every row still finds its line, and runs one row per core |
 | `coverage` | Merges the coverage data of a `make test COVERAGE=1` run and checks it per RTL unit (`doc/coverage.rst`). Not part of the test command |
 | `synth`, `timing` | The OpenROAD flow on ASAP7 up to synthesis, and OpenSTA on the result at the WC and BC corners (not part of the test command) |
 | `pnr-<block>`, `pnr-report`, `gls-small` | The block layouts, their report and the gate-level run of the routed small build (not part of the test command) |
