@@ -278,8 +278,8 @@ mutant row that drops it (M78) equivalent to the design, and its row runs
 ``prove_small`` on the mutated copy. The run, table, credit and abort inputs
 from the fabric are free, snapshot words in mid-run included. The covers
 show a normal and a rerun drain completing and a result arriving in a drain
-state. The concurrent form is ``drain_after_last_result`` in the slice
-testbench's ``blh_pat_drain_chk``.
+state. The concurrent form is ``drain_after_last_result`` in
+``blh_pat_drain_chk``, which is bound to every pattern sequencer.
 
 Constraints
 ~~~~~~~~~~~

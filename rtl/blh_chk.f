@@ -3,6 +3,7 @@ rtl/chk/blh_diag_chk.sv
 rtl/chk/blh_fabric_chk.sv
 rtl/chk/blh_fifo_chk.sv
 rtl/chk/blh_part_seq_chk.sv
+rtl/chk/blh_pat_drain_chk.sv
 rtl/chk/blh_reset_ctrl_chk.sv
 rtl/chk/blh_rr_arb_chk.sv
 rtl/chk/blh_scheduler_chk.sv

@@ -21,5 +21,4 @@ dv/models/partition/blh_tb_partition.sv
 dv/models/partition/blh_tb_invariant_chk.sv
 dv/slice/blh_slice_if.sv
 dv/slice/blh_slice_tb_pkg.sv
-dv/slice/blh_pat_drain_chk.sv
 dv/slice/blh_slice_tb.sv

@@ -44,3 +44,11 @@ bind blh_slice blh_slice_reset_chk slice_reset_chk (
     .slice_rst_n   (slice_rst_n),
     .guard_freeze_q(guard_freeze_q)
 );
+
+bind blh_pat_seq blh_pat_drain_chk pat_drain_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .drain_ready ((settle_q == SETTLE_W'(SETTLE_CYCLES)) && (results_q == results_expected)
+                  && !record_head_valid && (record_reserved_q == '0) && record_credit_q),
+    .result_valid(misr_seq_result_valid)
+);

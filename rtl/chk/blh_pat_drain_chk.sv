@@ -22,11 +22,3 @@ module blh_pat_drain_chk (
   assert property (drain_ready |-> !result_valid);
 
 endmodule
-
-bind blh_pat_seq blh_pat_drain_chk pat_drain_chk (
-    .clk(clk),
-    .rst_n(rst_n),
-    .drain_ready ((settle_q == SETTLE_W'(SETTLE_CYCLES)) && (results_q == results_expected)
-                  && !record_head_valid && (record_reserved_q == '0) && record_credit_q),
-    .result_valid(misr_seq_result_valid)
-);
