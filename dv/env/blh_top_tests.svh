@@ -77,6 +77,7 @@ class blh_top_tests;
         if (!handled) dispatch_dr16(handled);
         if (!handled) dispatch_access(handled);
         if (!handled) dispatch_reset_inputs(handled);
+        if (!handled) dispatch_gaps(handled);
         if (!handled) blh_top_log::error($sformatf("no test named %s", name));
       end
     endcase
@@ -310,4 +311,5 @@ class blh_top_tests;
   `include "blh_top_tests_dr16.svh"
   `include "blh_top_tests_access.svh"
   `include "blh_top_tests_reset_inputs.svh"
+  `include "blh_top_tests_gaps.svh"
 endclass
