@@ -85,6 +85,7 @@ class blh_slice_tests;
       "depth_warm_reset": depth_warm_reset();
       "depth_por": depth_por();
       "abort_windows": abort_windows();
+      "abort_start_faulted": abort_start_faulted();
       default: known = 0;
     endcase
   endtask
@@ -1585,4 +1586,6 @@ class blh_slice_tests;
     env.wait_released(5000);
     env.check_counters();
   endtask
+
+  `include "blh_slice_tests_gaps.svh"
 endclass
