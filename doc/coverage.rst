@@ -190,9 +190,12 @@ from 0 at the least significant end (``part_scan_in[p * NUM_CHAINS + c]``).
 and fails when a file is missing or a line cannot be parsed, when a port of
 ``rtl/top/blh_lbist.sv`` has no record, or when a bit never toggled one way.
 
-The top-level test ``fault_intervals`` fails interval 12 of a run and then
-interval 1 of the next, so the upper bits of ``sm_fault_interval`` rise and
-fall. No other test reports a failing interval above 3.
+The top-level tests ``fault_intervals`` and ``fault_interval_bits`` report
+failing intervals above 3, so the upper bits of ``sm_fault_interval`` rise
+and fall. ``fault_interval_bits`` reports intervals 5, 9 and 6 and then a CRC
+error with interval 0. ``result_codes`` gives every result code from 2 to 9
+on partition 0, whose runs otherwise only pass, and codes 4, 9 and 2 on
+every other partition, so every bit of ``sm_result`` rises and falls.
 
 Verilator's own toggle coverage (``--coverage-toggle``) is not used,
 because it instruments every signal of the design and made the top-level

@@ -8,6 +8,7 @@ task dispatch_gaps(output bit handled);
     "source_priorities": source_priorities();
     "request_meets": request_meets();
     "abort_reset_hold": abort_reset_hold();
+    "abort_exit_sweep": abort_exit_sweep();
     "abort_reset_expiry": abort_reset_expiry();
     default: handled = 0;
   endcase
@@ -296,6 +297,8 @@ bit meet_quiesce_q[PARTS];
 int unsigned meet_model_errors;
 // Requests held back from the model until the next admission of a partition
 int meet_defer_for = -1;
+// Set while a case reports the ends of the partition under test itself
+bit meet_manual_ends;
 int unsigned meet_deferred[$];
 bit [PARTS-1:0] meet_mask;
 int unsigned meet_prio[PARTS];
@@ -338,7 +341,7 @@ task meet_watch();
       meet_quiesce_q[p] = env.part_vif.quiesce_req[p];
       // A run ends after its release, so an ABORTED end while quiesce_req
       // is still high is the cancellation of the request behind the run
-      if (env.sm.vif.done[p]) begin
+      if (env.sm.vif.done[p] && !(meet_manual_ends && p == MEET_PART)) begin
         bit admitted = meet_admitted[p] &&
             (!env.part_vif.quiesce_req[p] || env.sm.vif.result[p] != MODEL_ABORTED);
         meet_model_check(meet_model.on_end(p, env.sm.vif.result[p], admitted));
@@ -743,15 +746,77 @@ task meet_after_abort(blh_top_run run, blh_top_run rival_run, int unsigned first
   meet_check_idle(what);
 endtask
 
+// Requests of partitions 0 to 3 cancelled together by one CMD_ABORT, so
+// their cancellations leave one after another. The partition under test and
+// its rival are requested again from both sources, the first request_at
+// cycles after the abort. A safety request follows a software one a cycle
+// later, and a software request follows a safety one three cycles later,
+// because CMD_START must wait for the APB port. Both requests are kept.
+task meet_cancel_burst(blh_top_run run, blh_top_run rival_run, bit software_first,
+                       int unsigned request_at);
+  int unsigned order[$];
+  bit [31:0] both = (32'h1 << MEET_PART) | (32'h1 << MEET_RIVAL);
+  int unsigned cancelled[4] = '{0, MEET_PART, MEET_RIVAL, MEET_WITNESS};
+  string what = $sformatf("%s first %0d cycles after a burst of cancellations",
+                          software_first ? "software" : "safety", request_at);
+  blh_top_log::info(what);
+  meet_write_mask((PARTS'(1) << 0) | (PARTS'(1) << MEET_PART) | (PARTS'(1) << MEET_RIVAL));
+  foreach (cancelled[i]) meet_request(cancelled[i], CLASS_SAFETY);
+  env.arm(run);
+  env.arm(rival_run);
+  meet_admissions.delete();
+
+  // Cancel all four, then request the two again
+  fork
+    begin
+      bit [31:0] unused;
+      bit error;
+      env.apb.transfer(1, blh_top_regs::CMD_ABORT, 32'hF, 4'hF, unused, error, 0, 1);
+      foreach (cancelled[i]) meet_model.abort(cancelled[i], 1);
+    end
+    begin
+      env.wait_cycles(software_first ? request_at + 2 : request_at + 3);
+      begin
+        bit [31:0] unused;
+        bit error;
+        env.apb.transfer(1, blh_top_regs::CMD_START, both, 4'hF, unused, error, 0, 1);
+      end
+      meet_model.request(MEET_PART, CLASS_SOFTWARE);
+      meet_model.request(MEET_RIVAL, CLASS_SOFTWARE);
+    end
+    begin
+      env.wait_cycles(software_first ? request_at + 4 : request_at + 1);
+      @(negedge env.part_vif.clk);
+      env.sm.vif.test_req = PARTS'(both);
+      meet_model.request(MEET_PART, CLASS_SAFETY);
+      meet_model.request(MEET_RIVAL, CLASS_SAFETY);
+      @(negedge env.part_vif.clk);
+      env.sm.vif.test_req = '0;
+    end
+  join
+
+  // Four cancellations, each ABORTED with no report
+  foreach (cancelled[i]) gap_expect_end(cancelled[i], MODEL_ABORTED, 0, what);
+
+  // The kept requests are admitted by priority
+  meet_write_mask('0);
+  order.push_back(MEET_PART);
+  order.push_back(MEET_RIVAL);
+  meet_finish(run, what);
+  meet_finish(rival_run, what);
+  meet_check_order(order, what);
+  meet_check_idle(what);
+endtask
+
 // Cycles from quiesce_req rising to sm_done of the short run
 int unsigned meet_end_length;
 
 // A run with a request queued behind it is aborted close to its end, so the
 // cancellation of the queued request may have to wait for the run's own end.
-// A software request and a safety request held high for six cycles follow
-// the abort and are kept.
+// A software request and a safety request follow the abort a cycle apart,
+// the first request_at cycles after it, and are kept.
 task meet_abort_at_end(blh_top_run run, blh_top_run rival_run, bit software_first,
-                       int unsigned lead);
+                       int unsigned lead, int unsigned request_at);
   int unsigned order[$];
   int unsigned waited = 0;
   int unsigned lead_limit = (PARTS > 4) ? 10 : 8;
@@ -763,8 +828,8 @@ task meet_abort_at_end(blh_top_run run, blh_top_run rival_run, bit software_firs
   blh_top_report_t report;
   blh_top_done_t taken;
   bit seen;
-  string what = $sformatf("%s first, abort about %0d cycles before the end",
-                          software_first ? "software" : "safety", lead);
+  string what = $sformatf("%s first %0d cycles after an abort about %0d cycles before the end",
+                          software_first ? "software" : "safety", request_at, lead);
   blh_top_log::info(what);
   meet_write_mask(PARTS'(1) << MEET_RIVAL);
   meet_rival_request(CLASS_SAFETY);
@@ -783,9 +848,22 @@ task meet_abort_at_end(blh_top_run run, blh_top_run rival_run, bit software_firs
   end
   meet_request(MEET_PART, CLASS_SOFTWARE);
   meet_write_mask((PARTS'(1) << MEET_PART) | (PARTS'(1) << MEET_RIVAL));
+
+  // Note both ends from here on. Which end is the run's shows only from the
+  // results, so the model hears of them once both have come.
+  meet_manual_ends = 1;
+  fork
+    for (int unsigned cycle = 0; cycle < 20000 && ends.size() < 2; cycle++) begin
+      env.wait_cycles(1);
+      if (env.sm.vif.done[MEET_PART]) begin
+        ends.push_back(env.cycle());
+        results.push_back(env.sm.vif.result[MEET_PART]);
+      end
+    end
+  join_none
   while (env.cycle() + lead + 1 < raised + meet_end_length) env.wait_cycles(1);
 
-  // Abort, then the two kept requests, while both ends are noted
+  // Abort, then the two kept requests
   env.part_vif.cfg_stop[MEET_PART] = 1'b1;
   env.scoreboard.note_abort(MEET_PART);
   aborted = env.cycle() + 1;
@@ -798,7 +876,7 @@ task meet_abort_at_end(blh_top_run run, blh_top_run rival_run, bit software_firs
       env.sm.vif.abort[MEET_PART] = 1'b0;
     end
     begin
-      env.wait_cycles(software_first ? 0 : 7);
+      env.wait_cycles(software_first ? request_at - 1 : request_at);
       begin
         bit [31:0] unused;
         bit error;
@@ -808,23 +886,13 @@ task meet_abort_at_end(blh_top_run run, blh_top_run rival_run, bit software_firs
       meet_model.request(MEET_PART, CLASS_SOFTWARE);
     end
     begin
-      // The abort is high in the cycle after the fork, where a request would be dropped
-      env.wait_cycles(software_first ? 3 : 2);
-      env.sm.vif.test_req[MEET_PART] = 1'b1;
+      env.wait_cycles(software_first ? request_at + 1 : request_at);
+      env.sm.request(MEET_PART);
       meet_model.request(MEET_PART, CLASS_SAFETY);
-      env.wait_cycles(6);
-      env.sm.vif.test_req[MEET_PART] = 1'b0;
-    end
-    begin
-      for (int unsigned cycle = 0; cycle < 20000 && ends.size() < 2; cycle++) begin
-        env.wait_cycles(1);
-        if (env.sm.vif.done[MEET_PART]) begin
-          ends.push_back(env.cycle());
-          results.push_back(env.sm.vif.result[MEET_PART]);
-        end
-      end
     end
   join
+  for (int unsigned cycle = 0; cycle < 20000 && ends.size() < 2; cycle++) env.wait_cycles(1);
+  env.wait_cycles(1);
   void'(env.sm.take_done(MEET_PART, taken));
   void'(env.sm.take_done(MEET_PART, taken));
 
@@ -837,18 +905,22 @@ task meet_abort_at_end(blh_top_run run, blh_top_run rival_run, bit software_firs
                                  ends.size()));
   end else begin
     foreach (ends[i]) if (results[i] != MODEL_ABORTED) run_end = i;
+    foreach (ends[i]) begin
+      bit admitted = (run_end < 0) ? (i == 0) : (i == run_end);
+      meet_model_check(meet_model.on_end(MEET_PART, results[i], admitted));
+    end
     blh_top_log::info($sformatf("%s: ends %0d and %0d cycles after the abort with %0d and %0d",
-                                what, ends[0] - aborted, ends[1] - aborted, results[0],
-                                results[1]));
+                                what, longint'(ends[0]) - longint'(aborted),
+                                longint'(ends[1]) - longint'(aborted), results[0], results[1]));
     if (ends[0] == ends[1]) blh_top_log::error({"two ends in one cycle, ", what});
     if (run_end >= 0) begin
       blh_top_log::check({"run result, ", what}, results[run_end], MODEL_PASS);
       blh_top_log::check({"cancellation result, ", what}, results[1-run_end], MODEL_ABORTED);
-      if (ends[run_end] - aborted >= lead_limit) begin
+      if (longint'(ends[run_end]) - longint'(aborted) >= longint'(lead_limit)) begin
         blh_top_log::error({"PASS although the abort came in time, ", what});
       end
     end else begin
-      if (ends[1] - aborted < lead_limit) begin
+      if (longint'(ends[1]) - longint'(aborted) < longint'(lead_limit)) begin
         blh_top_log::error({"run ABORTED although the abort came too late, ", what});
       end
       env.wait_report(MEET_PART, 4000, report, seen);
@@ -856,6 +928,8 @@ task meet_abort_at_end(blh_top_run run, blh_top_run rival_run, bit software_firs
       meet_model.report_taken(MEET_PART);
     end
   end
+  meet_admitted[MEET_PART] = 0;
+  meet_manual_ends = 0;
   env.wait_released(MEET_PART);
   env.disarm(MEET_PART);
   env.part_vif.cfg_stop[MEET_PART] = 1'b0;
@@ -920,13 +994,21 @@ task request_meets();
     meet_after_abort(run, rival_run, CLASS_SOFTWARE, delay);
   end
 
+  // After a burst of cancellations that leave one per cycle
+  for (int unsigned request_at = 1; request_at <= 4; request_at++) begin
+    meet_cancel_burst(run, rival_run, 1, request_at);
+    meet_cancel_burst(run, rival_run, 0, request_at);
+  end
+
   // The same close to the end of a short run
   run = generic_run(MEET_PART, 1, 4, 4, 4, 0);
   gap_program(run);
   meet_time_end(run);
-  for (int unsigned lead = 0; lead <= 12; lead++) begin
-    meet_abort_at_end(run, rival_run, 1, lead);
-    meet_abort_at_end(run, rival_run, 0, lead);
+  for (int unsigned lead = 0; lead <= 10; lead++) begin
+    for (int unsigned request_at = 1; request_at <= 3; request_at++) begin
+      meet_abort_at_end(run, rival_run, 1, lead, request_at);
+      meet_abort_at_end(run, rival_run, 0, lead, request_at);
+    end
   end
 
   // Safety and software requests in both orders inside the snapshot of a
@@ -1090,6 +1172,81 @@ task abort_near_reset_expiry(int unsigned p, int offset, output int unsigned don
   env.wait_released(p);
   env.disarm(p);
   env.check_counters();
+endtask
+
+// Run to the end at scan-enable depth 3, abort offset cycles after
+// quiesce_req rose when offset is not negative, and return the cycle of the
+// last scan_en fall counted from quiesce_req
+task abort_at_exit(blh_top_run run, int offset, output int unsigned last_fall);
+  int unsigned p = run.partition;
+  longint unsigned raised;
+  longint unsigned aborted = 0;
+  longint unsigned safe = 0;
+  bit scan_en_q = 0;
+  bit ended = 0;
+  string what = (offset < 0) ? "a run at depth 3" :
+      $sformatf("an abort %0d cycles after quiesce_req at depth 3", offset);
+  last_fall = 0;
+  env.arm(run, offset < 0);
+  env.sm.request(p);
+  for (int unsigned waited = 0; waited < 4000 && !env.part_vif.quiesce_req[p]; waited++) begin
+    env.wait_cycles(1);
+  end
+  raised = env.cycle();
+
+  // Abort at the offset, and note the last scan_en fall and the safe state
+  fork
+    if (offset >= 0) begin
+      while (env.cycle() + 1 < raised + longint'(offset)) env.wait_cycles(1);
+      env.part_vif.cfg_stop[p] = 1'b1;
+      env.scoreboard.note_abort(p);
+      aborted = env.cycle() + 1;
+      env.sm.abort(p);
+    end
+    for (int unsigned waited = 0; waited < 20000 && !ended; waited++) begin
+      env.wait_cycles(1);
+      if (scan_en_q && !env.part_vif.scan_en[p]) last_fall = int'(env.cycle() - raised);
+      scan_en_q = env.part_vif.scan_en[p];
+      if (aborted != 0 && safe == 0 && env.part_vif.clamp[p] && env.part_vif.reset_req[p]) begin
+        safe = env.cycle();
+      end
+      ended = env.part_vif.reset_done[p];
+    end
+  join
+  if (offset >= 0) begin
+    blh_top_log::info($sformatf("%s: clamp and reset_req %0d cycles after the abort", what,
+                                (safe > aborted) ? safe - aborted : 0));
+    if (safe == 0 || safe > aborted + 64) begin
+      blh_top_log::error({"clamp and reset_req not high within 64 cycles of ", what});
+    end
+  end
+  gap_expect_end(p, (offset < 0) ? run.model.outcome(run.expected_crc) : MODEL_ABORTED, offset >= 0,
+                 what);
+  env.wait_released(p);
+  if (offset < 0) env.scoreboard.check_complete(p);
+  env.disarm(p);
+  env.part_vif.cfg_stop[p] = 1'b0;
+  env.check_counters();
+  env.wait_cycles(20);
+endtask
+
+// Aborts swept across the end of the scan and the raising of reset_req, at
+// the deepest scan-enable pipeline, where reset_req waits longest
+task abort_exit_sweep();
+  blh_top_run run = generic_run(GENERIC_PART, 1, 2, 2, 4, 0);
+  int unsigned last_fall;
+  int unsigned unused;
+  program_globals();
+  env.apb.strict_waits = 0;
+  env.apb.write(blh_top_regs::IRQ_ENABLE, 32'h1F);
+  run.cfg.se_depth = 3;
+  gap_program(run);
+  abort_at_exit(run, -1, last_fall);
+  blh_top_log::info($sformatf("scan_en falls for the last time %0d cycles after quiesce_req",
+                              last_fall));
+  for (int offset = int'(last_fall) - 8; offset <= int'(last_fall) + 6; offset++) begin
+    abort_at_exit(run, offset, unused);
+  end
 endtask
 
 // An abort while reset_done is still high from before the reset request

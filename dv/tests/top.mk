@@ -13,7 +13,7 @@ TOP_TESTS_COV := apb_tap_same_cycle tap_pause cov_configs abort_sweep quiesce_ti
 	fault_intervals
 TOP_TESTS_DR16 := dr16_recover_admit dr16_budget_spacing
 TOP_TESTS_GAPS := result_codes fault_interval_bits source_priorities request_meets abort_reset_hold \
-	abort_reset_expiry
+	abort_reset_expiry abort_exit_sweep
 TOP_TESTS_ACCESS := abort_deadline reset_warm_report
 TOP_TESTS := bist_e2e bist_wrong_golden bist_x_source dr01_top overhead sample_kyupy ate_run \
 	tap_openocd invariants_random $(TOP_TESTS_DEPTH) $(TOP_TESTS_ATE) $(TOP_TESTS_DIAG) \
