@@ -1,12 +1,14 @@
 Code and functional coverage
 ============================
 
-Every simulation that ``make test`` runs is built with Verilator coverage:
-line (each branch arm is its own bucket), expression and user cover points.
-Toggles are recorded on the top-level ports only, by a monitor in the
-top-level testbench. Each run writes its ``coverage.dat`` into its own build
-folder, so coverage needs no second regression. ``make coverage`` then merges the data
-with ``verilator_coverage`` and checks it per RTL unit.
+Every simulation that ``make test`` runs is built with Verilator coverage
+and writes its own ``coverage.dat`` into its build folder, so coverage needs
+no second regression. The unit and slice testbenches record line (each
+branch arm is its own bucket), expression and user cover points. The
+top-level testbenches record line and user cover points, and the toggles of
+the top-level ports come from a monitor in the top-level testbench.
+``make coverage`` then merges the data with ``verilator_coverage`` and
+checks it per RTL unit.
 
 Running it
 ----------
@@ -16,8 +18,10 @@ Run the tests first, then merge and check::
     make test
     make coverage
 
-To check one build only, for example after running only the small-build
-tests, set ``COVERAGE_BUILDS=small``. The merged data, the annotated sources
+``.ci/run`` runs ``make coverage`` in the wave after ``make test``, beside
+``make mutants``, because both only read what the tests left. To check one
+build only, for example after running only the small-build tests, set
+``COVERAGE_BUILDS=small``. The merged data, the annotated sources
 (``annotated/``) and the list of every uncovered point (``uncovered.txt``)
 are written to ``build/coverage/``. Like every other target, ``make
 coverage`` ends with a line ``N passed, N failed``.
@@ -26,7 +30,9 @@ coverage`` ends with a line ``N passed, N failed``.
 it, because they need only the verdict of each test. The flags are set in
 ``dv/coverage/coverage.mk``, which every ``.mk`` includes, so a testbench
 run through its own ``.mk`` (for example ``make -f dv/slice/slice.mk``) is
-built the same way as under ``make test``.
+built the same way as under ``make test``. The flags in force are recorded
+in ``build/coverage_flags.txt``, and the testbenches that are built as file
+targets (scheduler and Diag) are rebuilt when they change.
 
 =========================== ==================================================
 Variable                    Meaning
@@ -38,6 +44,20 @@ Variable                    Meaning
 ``COVERAGE_EXCLUSIONS``     Exclusion file, ``dv/coverage/exclusions.txt``
 =========================== ==================================================
 
+Failing runs
+------------
+
+A run that fails still writes its coverage data, and it still fails.
+Verilator's own ``vl_fatal``, which ``$stop``, ``$fatal`` and the error
+limit of ``+verilator+error+limit`` all end in, exits before the coverage
+file is written. The coverage builds therefore compile
+``dv/coverage/blh_cov_fatal.cpp`` with ``-DVL_USER_FATAL``. Its
+``vl_fatal`` prints the same error, writes the coverage file and exits with
+status 1. Note that no ``final`` block runs on this path, so the port
+toggle monitor appends to its record while the run goes on instead of
+writing it at the end. A run that its time limit (``timeout``) kills writes
+no data, and ``make coverage`` fails on the missing file.
+
 What is checked
 ---------------
 
@@ -48,8 +68,8 @@ report prints line, FSM state, FSM arc and expression figures per unit and
 fails on the following.
 
 * A unit below 95% line coverage or below 100% FSM state coverage.
-* A test of ``make test`` whose ``coverage.dat`` is missing. A test that
-  stops with ``$fatal`` writes no data, so a failing test also fails here.
+* A run of ``make test`` whose ``coverage.dat`` is missing, for example
+  because it was never run, did not build or was killed at its time limit.
 * A bit of a top-level port of ``blh_lbist`` that does not toggle both ways
   in the top-level runs of a build, including every scan chain, ATE channel,
   test-point and clock-gate enable.
@@ -58,7 +78,10 @@ fails on the following.
 * An exclusion line without a reason.
 
 FSM arcs and expressions are printed with every unhit arc listed, but they
-have no target. Cover points of the bound checkers in ``rtl/chk`` are counted
+have no target. Expression figures come from the unit and slice runs only,
+so logic that only the top-level tests reach (``blh_lbist`` itself and
+paths of the central units that their unit tests miss) has no expression
+figure. Cover points of the bound checkers in ``rtl/chk`` are counted
 and listed when unhit, without failing the target.
 
 A unit or cover point named in ``COVERAGE_KNOWN_MISSES`` is reported as
@@ -180,15 +203,18 @@ Port toggles
 
 ``dv/tb/blh_port_toggle_mon.sv`` is bound into ``blh_lbist`` in the
 top-level coverage builds. It places one ``blh_port_toggle_bits`` per port,
-which records for every bit whether it rose and whether it fell, and at the
-end of the run writes ``port_toggles.txt`` into the run's output folder
-(``+OUT``). Recording starts 1 ps into the run, so the first values driven
-by the testbench do not count as toggles. A line reads
-``port[bit] rise 1``, with the bit numbered across the whole packed port
-from 0 at the least significant end (``part_scan_in[p * NUM_CHAINS + c]``).
-``make coverage`` reads the file of every top-level run listed for a build
-and fails when a file is missing or a line cannot be parsed, when a port of
-``rtl/top/blh_lbist.sv`` has no record, or when a bit never toggled one way.
+which keeps a rise and a fall vector for the port and updates both with
+whole-vector operations on every change of the port. Recording starts 1 ps
+into the run, so the first values driven by the testbench do not count as
+toggles. At that point the module writes a line ``port[bit] rise 0`` and
+``port[bit] fall 0`` for every bit into ``port_toggles.txt`` in the run's
+output folder (``+OUT``), and it appends ``port[bit] rise 1`` or
+``port[bit] fall 1`` the first time a bit moves that way. The bit is
+numbered across the whole packed port from 0 at the least significant end
+(``part_scan_in[p * NUM_CHAINS + c]``). ``make coverage`` adds the lines of
+every top-level run listed for a build and fails when a file is missing or a
+line cannot be parsed, when a port of ``rtl/top/blh_lbist.sv`` has no
+record, or when a bit never toggled one way.
 
 The top-level tests ``fault_intervals`` and ``fault_interval_bits`` report
 failing intervals above 3, so the upper bits of ``sm_fault_interval`` rise

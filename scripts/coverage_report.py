@@ -323,6 +323,7 @@ def main():
 
     # Print the unit table and check the targets
     print()
+    print("coverage: expression points come from the unit and slice runs, whose builds record them")
     print(f"{'unit':32} {'line':>18} {'fsm state':>14} {'fsm arc':>16} {'expression':>18}")
     for source in sorted(set(units) | set(fsm_results)):
         line_hit, line_total = units[source]["line"]

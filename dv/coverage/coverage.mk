@@ -1,13 +1,28 @@
-# Code coverage. With COVERAGE=1 every simulation build of make test takes
-# these flags, and every run writes its coverage.dat into its own build
-# folder. Every .mk includes this file, so a run of one .mk alone builds with
-# the same flags. It is off by default because it triples the simulation time
-# of the top-level tests, which the test command cannot afford today.
-COVERAGE ?= 0
-COVERAGE_FLAGS = $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-expr --coverage-user \
-	 --coverage-max-width 4096 dv/coverage/blh_coverage.vlt)
-COVERAGE_SOURCES = $(if $(filter 1,$(COVERAGE)),dv/coverage/blh_cov_pkg.sv dv/coverage/blh_fsm_cov.sv \
+# Code coverage flags
+
+# Every simulation of make test is built with coverage and writes its own
+# coverage.dat, which make coverage merges. The mutant runs set COVERAGE=0.
+# Every .mk includes this file, so a run of one .mk alone builds the same way.
+COVERAGE ?= 1
+coverage_on = $(filter 1,$(COVERAGE))
+
+# A run that ends on $stop, $fatal or the error limit still writes its data,
+# through the vl_fatal of blh_cov_fatal.cpp
+coverage_common = --coverage-line --coverage-user --coverage-max-width 4096 \
+	dv/coverage/blh_coverage.vlt -CFLAGS -DVL_USER_FATAL dv/coverage/blh_cov_fatal.cpp
+
+# The top-level builds leave out expression coverage, which more than doubled
+# their simulation time. The unit and slice builds record it for every unit.
+COVERAGE_FLAGS = $(if $(coverage_on),$(coverage_common) --coverage-expr)
+COVERAGE_TOP_FLAGS = $(if $(coverage_on),$(coverage_common))
+COVERAGE_SOURCES = $(if $(coverage_on),dv/coverage/blh_cov_pkg.sv dv/coverage/blh_fsm_cov.sv \
 	dv/coverage/blh_slice_cov.sv dv/coverage/blh_cov_binds.sv)
-COVERAGE_TOP_SOURCES = $(if $(filter 1,$(COVERAGE)),dv/tb/blh_port_toggle_bits.sv \
+COVERAGE_TOP_SOURCES = $(if $(coverage_on),dv/tb/blh_port_toggle_bits.sv \
 	dv/tb/blh_port_toggle_mon.sv dv/coverage/blh_top_cov.sv)
-coverage_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(1))
+coverage_file = $(if $(coverage_on),+verilator+coverage+file+$(1))
+
+# Record the flags, so that a testbench built as a file target is rebuilt
+# when COVERAGE changes
+COVERAGE_STAMP := build/coverage_flags.txt
+$(shell mkdir -p build && { echo '$(COVERAGE_FLAGS)' | cmp -s - $(COVERAGE_STAMP) \
+	|| echo '$(COVERAGE_FLAGS)' > $(COVERAGE_STAMP); })

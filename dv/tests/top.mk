@@ -58,7 +58,7 @@ $(addprefix top-sim-,$(TOP_BUILDS)): top-sim-%:
 	@echo "=== top testbench: build $*"
 	@mkdir -p $(TOP_OUT)/$*
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  --timescale 1ps/1ps --x-assign unique --x-initial unique -j $(TOP_JOBS) $(COVERAGE_FLAGS) \
+	  --timescale 1ps/1ps --x-assign unique --x-initial unique -j $(TOP_JOBS) $(COVERAGE_TOP_FLAGS) \
 	  -MAKEFLAGS "OPT_FAST=$(TOP_OPT_FAST) OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  $(call top_rtl,$*) -f rtl/blh_chk.f $(call top_sample_pkg,$*) $(call top_sample,$*) \
 	  -f dv/tb/blh_tb_top.f $(COVERAGE_SOURCES) $(COVERAGE_TOP_SOURCES) --top-module blh_tb_top --Mdir $(TOP_OUT)/$*/obj -o sim \
