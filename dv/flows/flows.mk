@@ -31,7 +31,7 @@ SAMPLE_COVERAGE := $(addprefix sample-coverage-,$(SAMPLE_SIZES))
 SAMPLE_TESTS := $(addprefix sample-test-,$(SAMPLE_SIZES))
 SAMPLE_LINT := $(addprefix sample-lint-,$(SAMPLE_SIZES))
 
-.PHONY: galois-check coverage fault-coverage sample-test sample-lint sample-netlists \
+.PHONY: galois-check fault-coverage sample-test sample-lint sample-netlists \
 	sample-captures \
 	$(SAMPLE_COVERAGE) $(SAMPLE_TESTS) $(SAMPLE_LINT)
 
@@ -54,10 +54,7 @@ $(SAMPLE_DIR)/sample_%.v: $(SAMPLE_CORE_SOURCES) $(SAMPLE_FLOW_DIR)/blh_sample_s
 	  || { tail -n 25 $(SAMPLE_DIR)/synth_$*.log; exit 1; }
 	@grep -E 'cells$$|DFF' $(SAMPLE_DIR)/sample_$*.stat
 
-# Measure BIST fault coverage on each size. The recipe-less coverage rule
-# lets the RTL code coverage target add its own recipe.
-coverage: fault-coverage
-
+# Measure BIST fault coverage on each size
 fault-coverage: $(SAMPLE_COVERAGE)
 
 $(SAMPLE_COVERAGE): sample-coverage-%: $(SAMPLE_DIR)/sample_%.v
