@@ -340,10 +340,25 @@ def main():
         print(f"{source[4:-3]:32} {figure(line_hit, line_total):>18} {state_text:>14} "
               f"{arc_text:>16} {figure(expr_hit, expr_total):>18}")
     print()
+
+    # Every module of the shipped file lists with procedural code must have line data
+    listed = set()
+    for build in builds:
+        for entry in Path(f"rtl/blh_lbist_{build}.f").read_text().split():
+            if entry.startswith("rtl/") and not entry.endswith("_pkg.sv"):
+                listed.add(entry)
+    for source in sorted(listed - set(units)):
+        text = re.sub(r"//.*", "", Path(source).read_text())
+        if re.search(r"\b(always\w*|assign|function|initial)\b", text):
+            verdict(False, f"{Path(source).stem}: no line points in the data")
+            uncovered.append(f"{source}: no line points")
+        else:
+            print(f"coverage: {Path(source).stem} has no procedural code and no line points")
+
     for source in sorted(set(units) | set(fsm_results)):
         unit = Path(source).stem
         line_hit, line_total = units[source]["line"]
-        line_ok = percent(line_hit, line_total) >= LINE_TARGET
+        line_ok = line_total > 0 and percent(line_hit, line_total) >= LINE_TARGET
         verdict(line_ok, f"{unit}: line {figure(line_hit, line_total)}, target {LINE_TARGET:.0f}%",
                 unit)
         if source in fsm_results:
