@@ -68,6 +68,8 @@ report prints line, FSM state, FSM arc and expression figures per unit and
 fails on the following.
 
 * A unit below 95% line coverage or below 100% FSM state coverage.
+* A module of the build's file list that has procedural code but no line
+  points in the data. ``blh_lbist`` has none, so it is only printed.
 * A run of ``make test`` whose ``coverage.dat`` is missing, for example
   because it was never run, did not build or was killed at its time limit.
 * A bit of a top-level port of ``blh_lbist`` that does not toggle both ways
@@ -237,3 +239,25 @@ point and the reason. Kinds are ``line`` and ``expr`` (``file:line``),
 number of exclusions and any that matched nothing. Only logic that cannot be
 reached, such as a default arm of a full ``case`` or a tie-off of the small
 build, is excluded. Reachable logic gets a test instead.
+
+Simulation cost
+---------------
+
+Coverage roughly doubles the processor time of a top-level run. The table
+gives the processor time of two small-build runs for each kind of
+instrumentation, the least of three runs on a shared machine. Expression
+coverage is the largest share, which is why the top-level builds leave it
+out. The port toggle monitor and the cover points add too little to stand
+out from the spread between runs. A short run also pays a fixed cost of
+about 0.3 s to register and write its coverage points.
+
+======================================================= ================== ==========
+Top-level build (small)                                 random_traffic_s1  bist_e2e
+======================================================= ================== ==========
+No coverage                                             1.6 s              0.06 s
+Line                                                    2.6 s              0.27 s
+Line, cover points and port toggles (as built today)    2.8 to 3.1 s       0.36 s
+Line and expression                                     3.9 s              0.57 s
+Line, expression and cover points, no port toggles      5.4 s              0.64 s
+Line, expression, cover points and port toggles         5.1 s              0.63 s
+======================================================= ================== ==========
