@@ -30,9 +30,7 @@ coverage`` ends with a line ``N passed, N failed``.
 it, because they need only the verdict of each test. The flags are set in
 ``dv/coverage/coverage.mk``, which every ``.mk`` includes, so a testbench
 run through its own ``.mk`` (for example ``make -f dv/slice/slice.mk``) is
-built the same way as under ``make test``. The flags in force are recorded
-in ``build/coverage_flags.txt``, and the testbenches that are built as file
-targets (scheduler and Diag) are rebuilt when they change.
+built the same way as under ``make test``.
 
 =========================== ==================================================
 Variable                    Meaning

@@ -20,9 +20,3 @@ COVERAGE_SOURCES = $(if $(coverage_on),dv/coverage/blh_cov_pkg.sv dv/coverage/bl
 COVERAGE_TOP_SOURCES = $(if $(coverage_on),dv/tb/blh_port_toggle_bits.sv \
 	dv/tb/blh_port_toggle_mon.sv dv/coverage/blh_top_cov.sv)
 coverage_file = $(if $(coverage_on),+verilator+coverage+file+$(1))
-
-# Record the flags, so that a testbench built as a file target is rebuilt
-# when COVERAGE changes
-COVERAGE_STAMP := build/coverage_flags.txt
-$(shell mkdir -p build && { echo '$(COVERAGE_FLAGS)' | cmp -s - $(COVERAGE_STAMP) \
-	|| echo '$(COVERAGE_FLAGS)' > $(COVERAGE_STAMP); })

@@ -38,7 +38,7 @@ DIAG_RECORD_FLAGS = --binary --timing --assert -Wall -Wno-lint -Wno-style \
 test-diag: $(addprefix test-diag-,$(DIAG_BUILDS)) $(addprefix test-diag-record-,$(DIAG_BUILDS))
 
 $(DIAG_BUILD_DIR)/record-%/Vblh_diag_record_tb: $(DIAG_RECORD_RTL) dv/unit/diag/blh_diag_record_tb.sv rtl/build/%/blh_build_pkg.sv \
-		$(COVERAGE_SOURCES) $(COVERAGE_STAMP)
+		$(COVERAGE_SOURCES)
 	@echo "== build diag record path test ($*)"
 	@mkdir -p $(DIAG_BUILD_DIR)/record-$*
 	$(DIAG_VERILATOR) $(DIAG_RECORD_FLAGS) $(COVERAGE_FLAGS) --Mdir $(DIAG_BUILD_DIR)/record-$* \
@@ -54,7 +54,7 @@ test-diag-record-%: $(DIAG_BUILD_DIR)/record-%/Vblh_diag_record_tb
 		test $$status -eq 0 && grep -q '^PASS: diag record path test' $(DIAG_BUILD_DIR)/record-$*/run.log
 
 $(DIAG_BUILD_DIR)/%/Vblh_diag_tb: $(DIAG_RTL) $(DIAG_TB) dv/unit/diag/blh_diag_env.svh rtl/build/%/blh_build_pkg.sv \
-		$(COVERAGE_SOURCES) $(COVERAGE_STAMP)
+		$(COVERAGE_SOURCES)
 	@echo "== build diag unit test ($*)"
 	@mkdir -p $(DIAG_BUILD_DIR)/$*
 	$(DIAG_VERILATOR) $(DIAG_FLAGS) $(COVERAGE_FLAGS) --Mdir $(DIAG_BUILD_DIR)/$* \

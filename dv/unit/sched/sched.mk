@@ -37,7 +37,7 @@ SCHED_FLAGS = --binary --timing --assert -Wall -Wno-lint -Wno-style \
 test-sched: $(addprefix test-sched-,$(SCHED_BUILDS))
 
 $(SCHED_BUILD_DIR)/%/Vblh_sched_tb: $(SCHED_RTL) $(SCHED_TB_DEPS) rtl/build/%/blh_build_pkg.sv \
-		$(COVERAGE_SOURCES) $(COVERAGE_STAMP)
+		$(COVERAGE_SOURCES)
 	@echo "== build scheduler unit test ($*)"
 	@mkdir -p $(SCHED_BUILD_DIR)/$*
 	$(SCHED_VERILATOR) $(SCHED_FLAGS) $(COVERAGE_FLAGS) --Mdir $(SCHED_BUILD_DIR)/$* \
