@@ -84,14 +84,32 @@ whole frozen period:
   access`_).
 
 While the internal warm reset is asserted, ``sm_done``, ``sm_fault_valid``,
-``irq``, every ``ate_out_valid`` and every ``ate_in_ready`` are 0. A run end
-or an ATE beat in the frozen cycles before the internal reset is the last
-one of that run. A fault report that has not been taken is kept through the
-reset and offered again after it (see `Fault reports`_).
+``irq``, every ``ate_out_valid`` and every ``ate_in_ready`` are 0. An ATE
+beat in the frozen cycles before the internal reset is the last one of that
+run. A fault report that has not been taken is kept through the reset and
+offered again after it (see `Fault reports`_).
 ``sm_test_req`` and ``sm_abort`` are not sampled while the
 internal warm reset is asserted. A request or abort that is high only at the
 first two rising edges of ``clk`` after ``rst_n`` rises is therefore lost,
 and one that is still high at the fourth edge is taken.
+
+Every run end gives ``sm_done`` exactly once, also when a warm reset meets
+it. A run end whose ``sm_done`` comes before the cycle in which the internal
+reset asserts shows there, with its fault report, and is not repeated. The
+guard keeps every other run end of a partition that is in service at the
+freeze: an end whose ``sm_done`` would have come in that cycle or later, and
+the end of a run still in its release wait (``quiesce_req`` low and
+``quiesce_ack`` not yet seen low). After the reset the slice sends the kept
+end once, with its result and failing-interval bitmap, so ``sm_done`` comes 5
+cycles (small build) or 6 cycles (large build) after the guard unfreezes, and
+the fault report follows if the run was admitted and did not pass. A run in
+its release wait ends with the result it had at the freeze, and the
+``quiesce_ack`` check of that release is skipped. Until the kept end has
+been sent, bit 4 of the partition's ``STATUS`` reads 1 and no run is
+admitted to it. A run end of a partition that is out of service at the
+freeze is replaced by the recovery's RECOVERED end, as described next. A run
+that has not had its quiesce acknowledge at the freeze is dropped without
+``sm_done``, as a request still pending in the scheduler is.
 
 After release, the partition sequencer of every out-of-service partition
 starts in recovery. Recovery never raises a request whose acknowledge is
@@ -512,8 +530,10 @@ After the last pattern come the ``Mw`` mask words of the final unload, and
 nothing more. Each real unload (every pattern's response, in order) produces
 ``L`` output words. Output bit ``i`` is the XOR of every compactor lane ``l``
 with ``l mod W = i``. A load shift waits until every owned input group has a
-beat and every owned output group has room. The flush waits for output room
-only. The interval table still sets each interval's pattern count and
+beat and every owned output group has room. The first shift of a load or of
+the flush also waits until all ``Mw`` mask words of the unload it starts have
+arrived. The flush takes no other input, so its later shifts wait for output
+room only. The interval table still sets each interval's pattern count and
 ``tp_en``, and its seeds, golden signatures, weights and hold thresholds are
 unused. The MISR and the golden compare are off in ATE mode, and a run that
 completes reports PASS. When an ATE run ends, whether completed or aborted,
@@ -547,13 +567,15 @@ Fail log
 
 Records reach a 16-entry FIFO. Interval records (kind 0) hold partition,
 interval, expected and actual signature, with pattern 0. Pattern records (kind 1) hold
-partition, interval, pattern and actual signature, with expected 0. In the
-normal pass, a slice whose interval record cannot be accepted stalls at its
-next pattern boundary for at most ``LOG_STALL_LIMIT`` cycles, then drops the
-record and counts it in ``FAILLOG_STATUS.dropped``. A record counts as
-accepted only once it has entered the log, so a slice that sent a record in
-the normal pass waits at its next pattern boundary until the log has taken
-it, even when the log has room. A rerun waits for the log without dropping,
+partition, interval, pattern and actual signature, with expected 0. A slice
+has one record in flight at a time and sends the next only after the log has
+taken the previous one. A record counts as accepted only once it has entered
+the log. In the normal pass, loads that start within one round trip (see
+`Builds`_) after the cycle in which a record was sent go ahead, because the
+log's answer cannot be back sooner. A load that starts later waits until the
+log has taken the record, even when the log has room, for at most
+``LOG_STALL_LIMIT`` cycles, after which the record is dropped and counted in
+``FAILLOG_STATUS.dropped``. A rerun waits for the log without dropping,
 within its rerun limit. Records from different slices are taken
 round-robin. The order of records of one slice is kept. A record still
 waiting when its run is aborted, or when its rerun reaches the limit, is

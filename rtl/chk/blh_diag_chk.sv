@@ -122,7 +122,7 @@ bind blh_diag blh_diag_chk diag_chk (
     .head_valid     (head_valid_q),
     .rerun_grant    (diag_fabric_rerun_grant),
     .rerun_idle     (rerun_state_q == RERUN_IDLE),
-    .report_new     (report_new),
+    .report_new     (report_new_q),
     .report_valid_q (report_valid_q),
     .sched_end      (sched_end),
     .slice_end      (slice_end),

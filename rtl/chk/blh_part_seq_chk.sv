@@ -38,7 +38,8 @@ module blh_part_seq_chk
     input logic                             reset_high,
     input logic                             reference_wait,
     input logic                             open_wait,
-    input logic                             done_valid
+    input logic                             done_valid,
+    input logic                             end_owed
 );
 
   localparam int unsigned COUNT_W = 8;
@@ -89,6 +90,7 @@ module blh_part_seq_chk
   logic withdraw_target;
   logic [3:0] state_code_q;
   logic at_start_q;
+  logic end_owed_q;
   logic stay_restart;
   logic [COUNT_W-1:0] stay_q;
   logic [TIMEOUT_W-1:0] stay_timeout;
@@ -378,10 +380,12 @@ module blh_part_seq_chk
     if (!rst_n) begin
       state_code_q <= '0;
       at_start_q <= 1'b0;
+      end_owed_q <= 1'b0;
       reset_raise_q <= 1'b0;
     end else begin
       state_code_q <= state_code;
       at_start_q <= at_start;
+      end_owed_q <= end_owed;
       reset_raise_q <= reset_raise;
     end
   end
@@ -419,8 +423,10 @@ module blh_part_seq_chk
   assert property (!guard_freeze && !open_wait && !stay_restart && stay_q != '1
                    |-> int'(stay_q) < int'(stay_limit));
 
-  // Every run end, a timeout included, reports done in the next cycle
-  assign run_end = (state_code != state_code_q) && (at_done || (at_faulted && !at_start_q));
+  // Every run end, a timeout included, reports done in the next cycle, and
+  // so does an end that the guard kept through a warm reset
+  assign run_end = (state_code != state_code_q) &&
+      (at_done || (at_faulted && !at_start_q) || (at_start_q && end_owed_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -490,5 +496,6 @@ bind blh_part_seq blh_part_seq_chk #(
     .reset_high(state_q == SEQ_RESET_HIGH),
     .reference_wait((state_q == SEQ_CLAMP) || (state_q == SEQ_RECOVERY)),
     .open_wait((state_q == SEQ_IDLE) || (state_q == SEQ_TEST) || (state_q == SEQ_FAULTED)),
-    .done_valid(seq_status.done.valid)
+    .done_valid(seq_status.done.valid),
+    .end_owed(guard_seq_end.valid)
 );

@@ -35,7 +35,9 @@ bind blh_slice blh_slice_chk slice_chk (
     .golden_valid       (pat_seq.golden_pop_valid),
     .run_write          (run_write),
     .seq_guarded        (seq_status.guarded),
-    .seq_recovering     (seq_status.recovering)
+    .seq_recovering     (seq_status.recovering),
+    .end_valid          (guard_seq_end.valid),
+    .end_kept           (guard_seq_end.valid && (part_guard.end_cut_q || !part_guard.end_sent_q))
 );
 
 bind blh_slice blh_slice_reset_chk slice_reset_chk (

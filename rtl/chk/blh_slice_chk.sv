@@ -38,7 +38,9 @@ module blh_slice_chk
     input logic                                   golden_valid,
     input logic                                   run_write,
     input logic                                   seq_guarded,
-    input logic                                   seq_recovering
+    input logic                                   seq_recovering,
+    input logic                                   end_valid,
+    input logic                                   end_kept
 );
 
   localparam int unsigned SAMPLE_W = LEN_W + 1;
@@ -242,7 +244,18 @@ module blh_slice_chk
   no_run_while_recovering :
   assert property (run_write || fabric_slice_down.ctrl.start |-> !seq_guarded && !seq_recovering);
 
+  // A run end that a freeze may have cut goes out again right after the thaw
+  end_sent_after_thaw :
+  assert property ($fell(guard_freeze) && end_kept |-> ##2 slice_fabric_up.status.done.valid);
+
+  // The guard has let go of the last run end before the next run starts
+  end_clear_before_start :
+  assert property (fabric_slice_down.ctrl.start |-> !end_valid);
+
   // Corners worth seeing
+  end_kept_seen :
+  cover property ($fell(guard_freeze) && end_kept);
+
   hold_stopped_seen :
   cover property (fabric_slice_down.ctrl.hold && slice_fabric_up.status.stopped);
 

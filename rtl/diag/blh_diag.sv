@@ -97,6 +97,7 @@ module blh_diag
   logic [P-1:0] end_valid;
   blh_run_end_t [P-1:0] end_event;
   logic [P-1:0] report_new;
+  logic [P-1:0] report_new_q;
   logic [P-1:0] done_q;
   logic [P-1:0][3:0] result_out_q;
   blh_part_result_t [P-1:0] part_result_q;
@@ -328,10 +329,12 @@ module blh_diag
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_q <= '0;
+      report_new_q <= '0;
       result_out_q <= '0;
       part_result_q <= {P{RESULT_RESET}};
     end else begin
       done_q <= end_valid;
+      report_new_q <= report_new;
       for (int unsigned p = 0; p < P; p++) begin
         if (end_valid[p]) begin
           result_out_q[p] <= end_event[p].result;
@@ -349,7 +352,9 @@ module blh_diag
 
   // Hold one fault report per partition. The slots are on por_n alone,
   // because a report that the safety manager has not taken must survive a
-  // warm reset. It is offered again once the reset ends.
+  // warm reset. It is offered again once the reset ends. A slot loads from
+  // the cycle of sm_done, so a warm reset that stops sm_done stops the
+  // report too, and the slice sends that end again.
   always_ff @(posedge clk or negedge por_n) begin
     if (!por_n) begin
       report_valid_q <= '0;
@@ -357,10 +362,10 @@ module blh_diag
       report_interval_q <= '0;
     end else begin
       for (int unsigned p = 0; p < P; p++) begin
-        if (report_new[p]) begin
+        if (report_new_q[p]) begin
           report_valid_q[p] <= 1'b1;
-          report_code_q[p] <= end_event[p].result;
-          report_interval_q[p] <= lowest_interval(end_event[p].fail_bitmap);
+          report_code_q[p] <= result_out_q[p];
+          report_interval_q[p] <= lowest_interval(part_result_q[p].fail_bitmap);
         end else if (report_taken && (fault_partition_q == PART_W'(p))) begin
           report_valid_q[p] <= 1'b0;
         end

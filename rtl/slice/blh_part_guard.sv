@@ -2,21 +2,40 @@
 
 module blh_part_guard
   import blh_pkg::*;
-(
+#(
+    // Cycles from a run end leaving the sequencer in which a freeze means the
+    // warm reset can still stop it before sm_done
+    parameter int unsigned END_WATCH = 2
+) (
     input  logic             clk,
     input  logic             por_n,
     input  logic             guard_freeze,
     input  blh_part_ctrl_t   seq_guard_ctrl,
     input  blh_guard_flags_t seq_guard_flags,
+    input  blh_slice_done_t  seq_guard_end,
+    input  logic             seq_guard_end_sent,
     output blh_part_ctrl_t   part_ctrl,
-    output blh_guard_state_t guard_seq_state
+    output blh_guard_state_t guard_seq_state,
+    output blh_slice_done_t  guard_seq_end
 );
+
+  localparam int unsigned END_AGE_W = (END_WATCH > 2) ? $clog2(END_WATCH - 1) : 1;
+  localparam logic [END_AGE_W-1:0] END_AGE_LAST = END_AGE_W'(END_WATCH - 2);
 
   blh_part_ctrl_t ctrl_q;
   blh_part_ctrl_t ctrl_d;
   blh_guard_flags_t flags_q;
   logic ctrl_en;
   logic cg_force;
+  blh_slice_done_t end_q;
+  logic end_sent_q;
+  logic end_cut_q;
+  logic [END_AGE_W-1:0] end_age_q;
+  logic end_load;
+
+  if (END_WATCH < 2) begin : g_watch_check
+    $error("blh_part_guard needs an end watch of at least two cycles");
+  end
 
   // Let only quiesce_req leave mission values while the sequencer reports
   // the partition in service, so a sequencer fault cannot reach the
@@ -53,7 +72,38 @@ module blh_part_guard
     end
   end
 
+  // Keep the run end until it is past the warm reset's reach. A pending end
+  // from the release wait follows the flags and stops at the freeze. A sent
+  // end is taken even while frozen, and a freeze within END_WATCH cycles
+  // marks it cut, so the sequencer sends it again after the thaw.
+  assign end_load = seq_guard_end.valid && (seq_guard_end_sent || !guard_freeze);
+
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      end_q      <= '0;
+      end_sent_q <= 1'b0;
+      end_cut_q  <= 1'b0;
+      end_age_q  <= '0;
+    end else if (end_load) begin
+      end_q      <= seq_guard_end;
+      end_sent_q <= seq_guard_end_sent;
+      end_cut_q  <= guard_freeze;
+      end_age_q  <= '0;
+    end else if (end_q.valid) begin
+      if (guard_freeze) begin
+        end_cut_q <= 1'b1;
+      end else if (end_sent_q && !end_cut_q) begin
+        if (end_age_q == END_AGE_LAST) begin
+          end_q.valid <= 1'b0;
+        end else begin
+          end_age_q <= end_age_q + 1'b1;
+        end
+      end
+    end
+  end
+
   assign part_ctrl = ctrl_q;
   assign guard_seq_state = '{flags: flags_q, ctrl: ctrl_q};
+  assign guard_seq_end = end_q;
 
 endmodule

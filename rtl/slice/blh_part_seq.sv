@@ -16,6 +16,7 @@ module blh_part_seq
     input  logic             part_reset_done,
     input  logic             part_quiesce_ack,
     input  blh_guard_state_t guard_seq_state,
+    input  blh_slice_done_t  guard_seq_end,
     output logic             seq_scan_start,
     output logic             seq_scan_abort,
     input  logic             scan_seq_idle,
@@ -23,6 +24,8 @@ module blh_part_seq
     input  blh_part_ctrl_t   scan_seq_ctrl,
     output blh_part_ctrl_t   seq_guard_ctrl,
     output blh_guard_flags_t seq_guard_flags,
+    output blh_slice_done_t  seq_guard_end,
+    output logic             seq_guard_end_sent,
     output blh_seq_status_t  seq_status
 );
 
@@ -88,8 +91,13 @@ module blh_part_seq
   logic fault_set;
   blh_result_e fault_set_result;
 
+  logic end_resend;
   blh_result_e end_result;
   blh_result_e end_result_q;
+  logic [MAX_INTERVALS-1:0] end_bitmap;
+  logic [MAX_INTERVALS-1:0] end_bitmap_q;
+  logic end_overflow;
+  logic end_overflow_q;
   logic end_from_engine;
   logic end_from_engine_q;
   blh_result_e done_result;
@@ -401,9 +409,14 @@ module blh_part_seq
     end
   end
 
+  // Send again a run end that the guard kept through a warm reset
+  assign end_resend = state_change && (state_q == SEQ_START) && guard_seq_end.valid;
+
   // Pick the result of the run end
   always_comb begin
-    if (state_d == SEQ_FAULTED) begin
+    if (end_resend) begin
+      end_result = guard_seq_end.result;
+    end else if (state_d == SEQ_FAULTED) begin
       end_result = RESULT_RESET_TIMEOUT;
     end else if (fault_set) begin
       end_result = fault_set_result;
@@ -418,22 +431,28 @@ module blh_part_seq
     end
   end
 
-  assign end_from_engine = (state_d != SEQ_FAULTED) && !fault_set && !fault_valid_q && !abort_d &&
-      !recovering_q;
+  assign end_from_engine = !end_resend && (state_d != SEQ_FAULTED) && !fault_set && !fault_valid_q &&
+      !abort_d && !recovering_q;
+  assign end_bitmap = end_resend ? guard_seq_end.fail_bitmap : fail_bitmap_q;
+  assign end_overflow = end_resend ? guard_seq_end.diag_overflow : diag_overflow_q;
 
   // Report the run end once, in the cycle the port shows its final values
-  assign done_d = state_change && (state_d == SEQ_DONE ||
-      (state_d == SEQ_FAULTED && state_q != SEQ_START));
+  assign done_d = end_resend || (state_change && (state_d == SEQ_DONE ||
+      (state_d == SEQ_FAULTED && state_q != SEQ_START)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_pending_q    <= 1'b0;
       end_result_q      <= RESULT_PASS;
+      end_bitmap_q      <= '0;
+      end_overflow_q    <= 1'b0;
       end_from_engine_q <= 1'b0;
     end else begin
       done_pending_q <= done_d;
       if (done_d) begin
         end_result_q      <= end_result;
+        end_bitmap_q      <= end_bitmap;
+        end_overflow_q    <= end_overflow;
         end_from_engine_q <= end_from_engine;
       end
     end
@@ -456,9 +475,24 @@ module blh_part_seq
       done_q.valid <= done_pending_q;
       if (done_pending_q) begin
         done_q.result <= done_result;
-        done_q.fail_bitmap <= fail_bitmap_q;
-        done_q.diag_overflow <= diag_overflow_q;
+        done_q.fail_bitmap <= end_bitmap_q;
+        done_q.diag_overflow <= end_overflow_q;
       end
+    end
+  end
+
+  // Give the guard the run end to keep. In the release wait the end is not
+  // sent yet, and the guard takes the result it would have.
+  always_comb begin
+    seq_guard_end = done_q;
+    seq_guard_end_sent = done_q.valid;
+    if (!done_q.valid && (state_q == SEQ_RELEASE)) begin
+      seq_guard_end = '{
+          valid: 1'b1,
+          result: end_result,
+          fail_bitmap: fail_bitmap_q,
+          diag_overflow: diag_overflow_q
+      };
     end
   end
 
@@ -590,7 +624,8 @@ module blh_part_seq
   assign seq_status.busy = ((state_q != SEQ_START) && (state_q != SEQ_IDLE) &&
       (state_q != SEQ_FAULTED)) || done_pending_q;
   assign seq_status.out_of_service = guard_seq_state.flags.out_of_service;
-  assign seq_status.guarded = (state_q == SEQ_START) && guard_seq_state.flags.out_of_service;
+  assign seq_status.guarded = (state_q == SEQ_START) &&
+      (guard_seq_state.flags.out_of_service || guard_seq_end.valid);
   assign seq_status.recovering = recovering_q;
   assign seq_status.faulted = guard_seq_state.flags.faulted;
   assign seq_status.done = done_q;

@@ -26,6 +26,12 @@ module blh_slice
     input  logic                              part_quiesce_ack
 );
 
+  // A run end leaves the sequencer's done flop and reaches sm_done one way
+  // through the fabric plus Diag's output flop later. A freeze that rises
+  // within END_WATCH cycles of the done flop leaves the warm reset time to
+  // stop it on the way.
+  localparam int unsigned END_WATCH = FABRIC_ONE_WAY + 2 - SLICE_FREEZE_LEAD;
+
   logic slice_por_n;
   logic slice_rst_n;
   logic guard_freeze_q;
@@ -42,6 +48,9 @@ module blh_slice
   blh_guard_state_t guard_seq_state;
   blh_part_ctrl_t seq_guard_ctrl;
   blh_guard_flags_t seq_guard_flags;
+  blh_slice_done_t seq_guard_end;
+  logic seq_guard_end_sent;
+  blh_slice_done_t guard_seq_end;
   blh_seq_status_t seq_status;
   blh_part_ctrl_t part_ctrl;
   blh_part_ctrl_t scan_seq_ctrl;
@@ -159,34 +168,42 @@ module blh_slice
   blh_part_seq #(
       .REF_LATENCY(FABRIC_ONE_WAY)
   ) part_seq (
-      .clk             (clk),
-      .rst_n           (slice_rst_n),
-      .guard_freeze    (guard_freeze_q),
-      .phase_ref       (phase_ref_q),
-      .glb_cfg         (glb_cfg_q),
-      .run_cfg         (run_cfg),
-      .ctrl            (down_q.ctrl),
-      .part_reset_done (part_reset_done),
-      .part_quiesce_ack(part_quiesce_ack),
-      .guard_seq_state (guard_seq_state),
-      .seq_scan_start  (seq_scan_start),
-      .seq_scan_abort  (seq_scan_abort),
-      .scan_seq_idle   (scan_seq_idle),
-      .scan_seq_done   (scan_seq_done),
-      .scan_seq_ctrl   (scan_seq_ctrl),
-      .seq_guard_ctrl  (seq_guard_ctrl),
-      .seq_guard_flags (seq_guard_flags),
-      .seq_status      (seq_status)
+      .clk               (clk),
+      .rst_n             (slice_rst_n),
+      .guard_freeze      (guard_freeze_q),
+      .phase_ref         (phase_ref_q),
+      .glb_cfg           (glb_cfg_q),
+      .run_cfg           (run_cfg),
+      .ctrl              (down_q.ctrl),
+      .part_reset_done   (part_reset_done),
+      .part_quiesce_ack  (part_quiesce_ack),
+      .guard_seq_state   (guard_seq_state),
+      .guard_seq_end     (guard_seq_end),
+      .seq_scan_start    (seq_scan_start),
+      .seq_scan_abort    (seq_scan_abort),
+      .scan_seq_idle     (scan_seq_idle),
+      .scan_seq_done     (scan_seq_done),
+      .scan_seq_ctrl     (scan_seq_ctrl),
+      .seq_guard_ctrl    (seq_guard_ctrl),
+      .seq_guard_flags   (seq_guard_flags),
+      .seq_guard_end     (seq_guard_end),
+      .seq_guard_end_sent(seq_guard_end_sent),
+      .seq_status        (seq_status)
   );
 
-  blh_part_guard part_guard (
-      .clk            (clk),
-      .por_n          (slice_por_n),
-      .guard_freeze   (guard_freeze_q),
-      .seq_guard_ctrl (seq_guard_ctrl),
-      .seq_guard_flags(seq_guard_flags),
-      .part_ctrl      (part_ctrl),
-      .guard_seq_state(guard_seq_state)
+  blh_part_guard #(
+      .END_WATCH(END_WATCH)
+  ) part_guard (
+      .clk               (clk),
+      .por_n             (slice_por_n),
+      .guard_freeze      (guard_freeze_q),
+      .seq_guard_ctrl    (seq_guard_ctrl),
+      .seq_guard_flags   (seq_guard_flags),
+      .seq_guard_end     (seq_guard_end),
+      .seq_guard_end_sent(seq_guard_end_sent),
+      .part_ctrl         (part_ctrl),
+      .guard_seq_state   (guard_seq_state),
+      .guard_seq_end     (guard_seq_end)
   );
 
   // Engine values offered to the sequencer while in test

@@ -45,6 +45,9 @@ module blh_formal_abort_bound
   blh_guard_state_t guard_seq_state;
   blh_part_ctrl_t seq_guard_ctrl;
   blh_guard_flags_t seq_guard_flags;
+  blh_slice_done_t seq_guard_end;
+  logic seq_guard_end_sent;
+  blh_slice_done_t guard_seq_end;
   blh_seq_status_t seq_status;
   blh_part_ctrl_t part_ctrl;
   blh_part_ctrl_t scan_seq_ctrl;
@@ -143,34 +146,40 @@ module blh_formal_abort_bound
   blh_part_seq #(
       .REF_LATENCY(FABRIC_ONE_WAY)
   ) part_seq (
-      .clk             (clk),
-      .rst_n           (slice_rst_n),
-      .guard_freeze    (guard_freeze_q),
-      .phase_ref       (phase_ref),
-      .glb_cfg         (glb_cfg),
-      .run_cfg         (run_cfg),
-      .ctrl            (ctrl),
-      .part_reset_done (part_reset_done),
-      .part_quiesce_ack(part_quiesce_ack),
-      .guard_seq_state (guard_seq_state),
-      .seq_scan_start  (seq_scan_start),
-      .seq_scan_abort  (seq_scan_abort),
-      .scan_seq_idle   (engine_idle),
-      .scan_seq_done   (engine_done),
-      .scan_seq_ctrl   (scan_seq_ctrl),
-      .seq_guard_ctrl  (seq_guard_ctrl),
-      .seq_guard_flags (seq_guard_flags),
-      .seq_status      (seq_status)
+      .clk               (clk),
+      .rst_n             (slice_rst_n),
+      .guard_freeze      (guard_freeze_q),
+      .phase_ref         (phase_ref),
+      .glb_cfg           (glb_cfg),
+      .run_cfg           (run_cfg),
+      .ctrl              (ctrl),
+      .part_reset_done   (part_reset_done),
+      .part_quiesce_ack  (part_quiesce_ack),
+      .guard_seq_state   (guard_seq_state),
+      .guard_seq_end     (guard_seq_end),
+      .seq_scan_start    (seq_scan_start),
+      .seq_scan_abort    (seq_scan_abort),
+      .scan_seq_idle     (engine_idle),
+      .scan_seq_done     (engine_done),
+      .scan_seq_ctrl     (scan_seq_ctrl),
+      .seq_guard_ctrl    (seq_guard_ctrl),
+      .seq_guard_flags   (seq_guard_flags),
+      .seq_guard_end     (seq_guard_end),
+      .seq_guard_end_sent(seq_guard_end_sent),
+      .seq_status        (seq_status)
   );
 
   blh_part_guard part_guard (
-      .clk            (clk),
-      .por_n          (slice_por_n),
-      .guard_freeze   (guard_freeze_q),
-      .seq_guard_ctrl (seq_guard_ctrl),
-      .seq_guard_flags(seq_guard_flags),
-      .part_ctrl      (part_ctrl),
-      .guard_seq_state(guard_seq_state)
+      .clk               (clk),
+      .por_n             (slice_por_n),
+      .guard_freeze      (guard_freeze_q),
+      .seq_guard_ctrl    (seq_guard_ctrl),
+      .seq_guard_flags   (seq_guard_flags),
+      .seq_guard_end     (seq_guard_end),
+      .seq_guard_end_sent(seq_guard_end_sent),
+      .part_ctrl         (part_ctrl),
+      .guard_seq_state   (guard_seq_state),
+      .guard_seq_end     (guard_seq_end)
   );
 
   assign seq_state = part_seq.state_q;
