@@ -61,6 +61,7 @@ module blh_formal_abort_slice
   logic seq_freeze;
   logic [3:0] seq_state;
   logic [3:0] seq_state_q;
+  logic end_kept_q;
   logic seq_scan_abort;
   logic scan_seq_idle;
   logic [COUNT_W-1:0] stop_count_q;
@@ -172,6 +173,7 @@ module blh_formal_abort_slice
   // from the raise into the high state, as the sequencer counts it.
   always_ff @(posedge clk) begin
     seq_state_q <= seq_state;
+    end_kept_q <= dut.slice.guard_seq_end.valid;
   end
 
   assign wait_restart = (seq_state != seq_state_q)
@@ -222,9 +224,10 @@ module blh_formal_abort_slice
   end
 
   // Every run end, a timeout included, reports done in the next cycle so the
-  // scheduler releases its slot
+  // scheduler releases its slot, and so does an end kept through a warm reset
   assign run_end = (seq_state != seq_state_q) && (seq_state == SEQ_DONE
-      || (seq_state == SEQ_FAULTED && seq_state_q != SEQ_START));
+      || (seq_state == SEQ_FAULTED && seq_state_q != SEQ_START)
+      || (seq_state_q == SEQ_START && end_kept_q));
 
   always_ff @(posedge clk) begin
     if (init_q || !slice_rst_n) begin

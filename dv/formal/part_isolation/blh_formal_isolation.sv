@@ -115,6 +115,7 @@ module blh_formal_isolation
       assert (!dut.slice.seq_status.out_of_service);
       assert (!dut.slice.seq_status.recovering);
       assert (!dut.slice.seq_status.faulted);
+      assert (!dut.slice.guard_seq_end.valid);
       assert (!dut.slice.seq_unit_active);
       assert (dut.slice.part_seq.state_q == SEQ_START || dut.slice.part_seq.state_q == SEQ_IDLE);
     end
