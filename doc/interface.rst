@@ -77,8 +77,12 @@ whole frozen period:
 
 * a partition that is not out of service keeps its mission values,
 * an out-of-service partition keeps ``clamp``, ``reset_req``,
-  ``quiesce_req``, ``scan_en`` and ``tp_en`` at their frozen values and has
-  every ``cg_en`` bit forced to 0, so no domain clock runs on scan state,
+  ``quiesce_req``, ``scan_en`` and ``tp_en`` at their frozen values and, while
+  its ``clamp`` is high, has every ``cg_en`` bit forced to 0, so no domain
+  clock runs on scan state,
+* an out-of-service partition whose ``clamp`` has already fallen at release
+  has completed its reset and holds mission state only, so it keeps its
+  ``cg_en`` all ones,
 * an APB transfer that the register file has not taken waits with
   ``PREADY`` low, and the TAP reports core in reset (see `Register
   access`_).

@@ -284,7 +284,9 @@ task watch_freeze();
     if (cg_off_cycle == 0) begin
       bit all_off = 1;
       for (int unsigned p = 0; p < PARTS; p++) begin
-        if ((expect_recover[p] || expect_faulted[p]) && env.part_vif.cg_en[p] != '0) all_off = 0;
+        if ((expect_recover[p] || expect_faulted[p]) && env.part_vif.clamp[p] &&
+            env.part_vif.cg_en[p] != '0)
+          all_off = 0;
       end
       if (all_off) cg_off_cycle = int'(env.cycle() - warm_fall);
     end
@@ -332,7 +334,9 @@ task watch_freeze();
           env.part_vif.reset_req[p] == frozen_reset_req[p] &&
           env.part_vif.quiesce_req[p] == frozen_quiesce_req[p];
       if (frozen_out_of_service[p]) begin
-        if (!same || env.part_vif.cg_en[p] != '0) begin
+        // Clocks stop only while clamped, because after the release reset
+        // the partition holds mission state
+        if (!same || env.part_vif.cg_en[p] != (frozen_clamp[p] ? '0 : '1)) begin
           freeze_error($sformatf(
                        "partition %0d frozen out of service, cycle %0d after rst_n fell: scan_en %b tp_en %h clamp %b reset_req %b quiesce_req %b cg_en %b",
                        p,

@@ -160,13 +160,13 @@ module blh_slice_chk
   end
 
   // A frozen out-of-service partition keeps its scan_en, so the pipeline in
-  // the partition settles, and takes no domain edge meanwhile
+  // the partition settles, and takes no domain edge while clamped
   frozen_scan_en_settles :
   assert property (guard_freeze && $past(
       guard_freeze
   ) && out_of_service |-> $stable(
       part_scan_en
-  ) && part_cg_en == '0);
+  ) && (part_cg_en == '0 || !part_clamp));
 
   // After an abort in test no enable window opens, so only windows already
   // open at the port complete

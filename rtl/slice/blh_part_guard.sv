@@ -48,8 +48,10 @@ module blh_part_guard
     end
   end
 
-  // Stop every domain clock of a frozen out-of-service partition
-  assign cg_force = guard_freeze && flags_q.out_of_service;
+  // Stop every domain clock of a frozen out-of-service partition while its
+  // clamp is high. Once the clamp has fallen at release the partition is out
+  // of reset with mission state only, and its clocks keep running.
+  assign cg_force = guard_freeze && flags_q.out_of_service && ctrl_q.clamp;
   assign ctrl_en  = !guard_freeze || cg_force;
 
   always_ff @(posedge clk or negedge por_n) begin

@@ -21,6 +21,7 @@ class diag_env;
   int unsigned dropped_history[$];
   blh_irq_t irq_expected;
   bit [P-1:0] report_expected;
+  bit [P-1:0] report_landing;
   logic [3:0] report_code[P];
   logic [3:0] report_interval[P];
   logic [P-1:0] done_expected;
@@ -68,6 +69,7 @@ class diag_env;
     dropped_history.delete();
     irq_expected = '0;
     report_expected = '0;
+    report_landing = '0;
     done_expected = '0;
     deferred = '0;
     rerun_busy = 0;
@@ -113,10 +115,10 @@ class diag_env;
     set.done = 1'b1;
     if ((run_end.admitted && (run_end.result != RESULT_PASS)) ||
         (run_end.result == RESULT_RECOVERED)) begin
-      if (report_expected[p]) begin
+      if (report_expected[p] || report_landing[p]) begin
         fail($sformatf("testbench sent a second report for partition %0d", p));
       end
-      report_expected[p] = 1;
+      report_landing[p] = 1;
       report_code[p] = run_end.result;
       report_interval[p] = lowest_set(run_end.fail_bitmap);
       set.fault = 1'b1;
@@ -148,6 +150,10 @@ class diag_env;
     if (mon.report_pending != report_expected) begin
       fail($sformatf("report pending %b, expected %b", mon.report_pending, report_expected));
     end
+
+    // A report slot fills in the cycle after its sm_done
+    report_expected |= report_landing;
+    report_landing = '0;
     if (mon.irq_status != irq_expected) begin
       fail($sformatf("irq status %b, expected %b", mon.irq_status, irq_expected));
     end
@@ -317,7 +323,8 @@ class diag_env;
       if (end_flight[p] != 0) begin
         end_flight[p]--;
       end
-      allow_end = !stop_traffic && !report_expected[p] && (end_flight[p] == 0);
+      allow_end = !stop_traffic && !report_expected[p] && !report_landing[p] &&
+          (end_flight[p] == 0);
       slices[p].step(grant_slice[p], allow_end, done);
       if (!done.valid && allow_end && chance(knobs.end_percent)) begin
         done.valid = 1'b1;
@@ -385,7 +392,8 @@ class diag_env;
         2: sched_end.result = RESULT_CRC;
         default: sched_end.result = RESULT_CONFIG;
       endcase
-      if (sched_end.admitted && (report_expected[p] || (end_flight[p] != 0))) begin
+      if (sched_end.admitted && (report_expected[p] || report_landing[p] || (end_flight[p] != 0)))
+      begin
         sched_end.admitted = 1'b0;
       end
       // Hold slice ends back until the report of this end shows, which the

@@ -231,8 +231,8 @@ module blh_part_seq_tb;
             part_ctrl.quiesce_req != freeze_ctrl.quiesce_req ||
             part_ctrl.scan_en != freeze_ctrl.scan_en || part_ctrl.tp_en != freeze_ctrl.tp_en)
           error("partition output moved while frozen");
-        if (guard_seq_state.flags.out_of_service && part_ctrl.cg_en != '0)
-          error("clock enabled on a frozen out-of-service partition");
+        if (guard_seq_state.flags.out_of_service && part_ctrl.clamp && part_ctrl.cg_en != '0)
+          error("clock enabled on a frozen clamped partition");
         if (!guard_seq_state.flags.out_of_service && part_ctrl.cg_en != freeze_ctrl.cg_en)
           error("clock enable moved on a frozen partition in service");
       end
@@ -839,8 +839,14 @@ module blh_part_seq_tb;
       if (seen && !seq_status.recovering && hist.end_pulse < 0)
         error($sformatf("%s: recovering not reported", name));
     end else begin
+      // The guard keeps the end of a run in its release wait, or one that was
+      // just reported, and the sequencer reports it once after the thaw
       step(100);
-      if (done_count != 0) error($sformatf("%s: done without a run", name));
+      if (done_count > 1) error($sformatf("%s: %0d dones after the thaw", name, done_count));
+      else if (done_count == 1 && last_done.result != RESULT_FAIL)
+        error($sformatf("%s: kept end with result %s", name, last_done.result.name()));
+      else if (done_count == 0 && phase == 7)
+        error($sformatf("%s: run end in the release wait lost", name));
     end
     step(20);
     expect_mission(name);
