@@ -481,12 +481,19 @@ module blh_part_seq
     end
   end
 
-  // Give the guard the run end to keep. In the release wait the end is not
-  // sent yet, and the guard takes the result it would have.
+  // Give the guard the run end to keep. The end is handed over a cycle
+  // before done_q shows it, so the guard never takes it in the cycle the
+  // warm reset asserts. In the release wait the end is not sent yet, and the
+  // guard takes the result it would have.
   always_comb begin
-    seq_guard_end = done_q;
-    seq_guard_end_sent = done_q.valid;
-    if (!done_q.valid && (state_q == SEQ_RELEASE)) begin
+    seq_guard_end = '{
+        valid: done_pending_q,
+        result: done_result,
+        fail_bitmap: end_bitmap_q,
+        diag_overflow: end_overflow_q
+    };
+    seq_guard_end_sent = done_pending_q;
+    if (!done_pending_q && (state_q == SEQ_RELEASE)) begin
       seq_guard_end = '{
           valid: 1'b1,
           result: end_result,

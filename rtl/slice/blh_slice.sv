@@ -26,11 +26,11 @@ module blh_slice
     input  logic                              part_quiesce_ack
 );
 
-  // A run end leaves the sequencer's done flop and reaches sm_done one way
-  // through the fabric plus Diag's output flop later. A freeze that rises
-  // within END_WATCH cycles of the done flop leaves the warm reset time to
-  // stop it on the way.
-  localparam int unsigned END_WATCH = FABRIC_ONE_WAY + 2 - SLICE_FREEZE_LEAD;
+  // The guard takes a run end in the cycle before the sequencer's done flop,
+  // and the end reaches sm_done one way through the fabric plus Diag's output
+  // flop after that flop. A freeze that rises within END_WATCH cycles of the
+  // handover leaves the warm reset time to stop it on the way.
+  localparam int unsigned END_WATCH = FABRIC_ONE_WAY + 3 - SLICE_FREEZE_LEAD;
 
   logic slice_por_n;
   logic slice_rst_n;
