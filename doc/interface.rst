@@ -100,20 +100,20 @@ and one that is still high at the fourth edge is taken.
 Every run end gives ``sm_done`` exactly once, also when a warm reset meets
 it. A run end whose ``sm_done`` comes before the cycle in which the internal
 reset asserts shows there, with its fault report, and is not repeated. The
-guard keeps every other run end of a partition that is in service at the
-freeze: an end whose ``sm_done`` would have come in that cycle or later, and
-the end of a run still in its release wait (``quiesce_req`` low and
-``quiesce_ack`` not yet seen low). After the reset the slice sends the kept
-end once, with its result and failing-interval bitmap, so ``sm_done`` comes 5
-cycles (small build) or 6 cycles (large build) after the guard unfreezes, and
-the fault report follows if the run was admitted and did not pass. A run in
-its release wait ends with the result it had at the freeze, and the
-``quiesce_ack`` check of that release is skipped. Until the kept end has
-been sent, bit 4 of the partition's ``STATUS`` reads 1 and no run is
-admitted to it. A run end of a partition that is out of service at the
-freeze is replaced by the recovery's RECOVERED end, as described next. A run
-that has not had its quiesce acknowledge at the freeze is dropped without
-``sm_done``, as a request still pending in the scheduler is.
+guard keeps every other run end: an end whose ``sm_done`` would have come in
+that cycle or later, a RESET_TIMEOUT end included, and the end of a run still
+in its release wait (``quiesce_req`` low and ``quiesce_ack`` not yet seen
+low). After the reset the slice sends the kept end once, with its result and
+failing-interval bitmap, so ``sm_done`` comes 5 cycles (small build) or 6
+cycles (large build) after the guard unfreezes, and the fault report follows
+if the run was admitted and did not pass. A run in its release wait ends
+with the result it had at the freeze, and the ``quiesce_ack`` check of that
+release is skipped. Until the kept end has been sent, bit 4 of the
+partition's ``STATUS`` reads 1 and no run is admitted to it. A partition
+that is out of service and not faulted at the freeze ends its run with the
+recovery's RECOVERED end instead, as described next. A run that has not had
+its quiesce acknowledge at the freeze is dropped without ``sm_done``, as a
+request still pending in the scheduler is.
 
 After release, the partition sequencer of every out-of-service partition
 starts in recovery. Recovery never raises a request whose acknowledge is
@@ -631,7 +631,11 @@ The waiting reports are reset by ``por_n`` only. A report that has not been
 taken when the internal warm reset asserts is withdrawn while the reset is
 asserted (``sm_fault_valid`` low) and offered again after it with the same
 partition, code and interval, so every report is taken exactly once. A
-report taken in the last cycle before the reset is not offered again. The
+report taken in the last cycle before the reset is not offered again. A
+report enters its slot in the cycle after its ``sm_done``, so a report is
+kept through the reset exactly when its ``sm_done`` showed before it, and
+the end of a run that the reset stopped earlier comes back with its report
+as described in `Warm reset`_. The
 partition stays ineligible for admission until its report has been taken,
 through the reset as well. A partition with a waiting report is in service
 or faulted, and neither starts a recovery after the reset, so a kept report
