@@ -701,6 +701,22 @@ class blh_slice_tests;
                              env.fabric.faulted_cycles
                              ));
       end
+    end else if (point == AT_ACK_LOW) begin
+      // The guard keeps the end of a run in its release wait, and the slice
+      // sends it once after the thaw with the run's own result
+      env.wait_cycles(300);
+      if (env.fabric.dones.size() != 1) begin
+        blh_slice_log::error($sformatf(
+                             "%0d dones for a run in its release wait at the warm reset",
+                             env.fabric.dones.size()
+                             ));
+      end else if (int'(env.fabric.dones[0].result) != int'(run.model.result)) begin
+        blh_slice_log::error($sformatf(
+                             "kept run end %s, the model gives %s",
+                             env.fabric.dones[0].result.name(),
+                             run.model.result.name()
+                             ));
+      end
     end else begin
       env.wait_cycles(300);
       if (env.fabric.dones.size() != 0) begin
