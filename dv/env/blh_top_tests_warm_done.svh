@@ -57,7 +57,7 @@ endtask
 
 // Check that no further run end or report of the partition comes
 task end_check_quiet(int unsigned p, string what);
-  blh_top_done_t done;
+  blh_top_done_t   done;
   blh_top_report_t report;
   env.wait_cycles(END_QUIET_CYCLES);
   if (env.sm.take_done(p, done)) begin
@@ -133,8 +133,9 @@ task end_sweep_run(blh_top_run run, int unsigned expected, int unsigned interval
   expect_faulted = '0;
   expect_scan_state = '0;
   expect_recover[p] = out_of_service;
-  blh_top_log::info($sformatf("%s, partition %s at the freeze", what,
-                              out_of_service ? "out of service" : "in service"));
+  blh_top_log::info(
+      $sformatf(
+      "%s, partition %s at the freeze", what, out_of_service ? "out of service" : "in service"));
   warm_assert(1);
   env.wait_cycles(20);
   done_before = env.sm.dones.size() != 0;
@@ -160,12 +161,12 @@ task end_sweep_run(blh_top_run run, int unsigned expected, int unsigned interval
       ends_before++;
     end else begin
       ends_kept++;
-      blh_top_log::info($sformatf("%s: kept end, sm_done %0d cycles after rst_n rose", what,
-                                  done_after));
+      blh_top_log::info($sformatf(
+                        "%s: kept end, sm_done %0d cycles after rst_n rose", what, done_after));
       if (done_after < longint'(WARM_THAW_CYCLES - 1 + KEPT_DONE_AFTER_THAW) ||
           done_after > longint'(WARM_THAW_CYCLES + KEPT_DONE_AFTER_THAW)) begin
-        blh_top_log::error($sformatf("%s: kept end came %0d cycles after rst_n rose", what,
-                                     done_after));
+        blh_top_log::error($sformatf(
+                           "%s: kept end came %0d cycles after rst_n rose", what, done_after));
       end
     end
   end
@@ -209,8 +210,12 @@ task reset_warm_done();
   for (int ahead = END_SWEEP_BEFORE; ahead >= -int'(END_SWEEP_AFTER); ahead--) begin
     end_sweep_run(run, expected, interval, release_cycles, ahead);
   end
-  blh_top_log::info($sformatf("run ends: %0d before the reset, %0d kept, %0d recovered",
-                              ends_before, ends_kept, ends_recovered));
+  blh_top_log::info($sformatf(
+                    "run ends: %0d before the reset, %0d kept, %0d recovered",
+                    ends_before,
+                    ends_kept,
+                    ends_recovered
+                    ));
   if (ends_before == 0 || ends_kept == 0 || ends_recovered == 0) begin
     blh_top_log::error("the sweep missed one kind of run end");
   end
