@@ -112,7 +112,8 @@ FORMAL_HARNESS=pat_drain FORMAL_JOBS=2`` took 134 s.
      - Proved, PDR
      - 10 s
      - ``make formal FORMAL_HARNESS=abort_bound``
-   * - Engine stop, waits within their timeouts, run end reported
+   * - Engine stop, waits within their timeouts, run end reported, also a
+       run end kept through a warm reset
      - ``blh_slice`` with ``blh_reset_ctrl``, timeouts 0 to 5, any partition
        index, formal build
      - Proved, PDR

@@ -17,6 +17,9 @@ localparam int unsigned END_QUIET_CYCLES = 400;
 // Cycle after rst_n falls whose port values the guard freezes
 localparam int unsigned END_FREEZE_SEEN = 3;
 
+// RESULT code before any run has ended
+localparam int unsigned RESULT_NONE_CODE = 15;
+
 // Cycles from the thaw to the sm_done of a kept run end
 localparam int unsigned KEPT_DONE_AFTER_THAW = (PARTS > 4) ? 6 : 5;
 
@@ -183,6 +186,25 @@ task reset_warm_done();
   longint repeated;
 
   env.apb.strict_waits = 0;
+
+  // Check that power-on left no run end behind
+  env.wait_cycles(50);
+  for (int unsigned part = 0; part < PARTS; part++) begin
+    bit [31:0] word;
+    blh_top_done_t done;
+    blh_top_report_t report;
+    if (env.sm.take_done(part, done)) begin
+      blh_top_log::error($sformatf(
+                         "partition %0d: sm_done result %0d after power-on", part, done.result));
+    end
+    if (env.sm.take_report(part, report)) begin
+      blh_top_log::error($sformatf(
+                         "partition %0d: fault report code %0d after power-on", part, report.code));
+    end
+    env.apb.read(blh_top_regs::window(part, blh_top_regs::RESULT), word);
+    blh_top_log::check($sformatf("partition %0d RESULT after power-on", part), word[3:0],
+                       RESULT_NONE_CODE);
+  end
 
   // Fail interval 1, and let quiesce_ack fall slowly so the release wait is long
   run = generic_run(p, 2, 1, 2, 3, 0);
