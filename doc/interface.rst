@@ -104,7 +104,7 @@ guard keeps every other run end: an end whose ``sm_done`` would have come in
 that cycle or later, a RESET_TIMEOUT end included, and the end of a run still
 in its release wait (``quiesce_req`` low and ``quiesce_ack`` not yet seen
 low). After the reset the slice sends the kept end once, with its result and
-failing-interval bitmap, so ``sm_done`` comes 5 cycles (small build) or 6
+failing-interval bitmap, so ``sm_done`` comes 6 cycles (small build) or 7
 cycles (large build) after the guard unfreezes, and the fault report follows
 if the run was admitted and did not pass. A run in its release wait ends
 with the result it had at the freeze, and the ``quiesce_ack`` check of that

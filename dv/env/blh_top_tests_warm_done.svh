@@ -21,7 +21,7 @@ localparam int unsigned END_FREEZE_SEEN = 3;
 localparam int unsigned RESULT_NONE_CODE = 15;
 
 // Cycles from the thaw to the sm_done of a kept run end
-localparam int unsigned KEPT_DONE_AFTER_THAW = (PARTS > 4) ? 6 : 5;
+localparam int unsigned KEPT_DONE_AFTER_THAW = (PARTS > 4) ? 7 : 6;
 
 // Runs that ended before the reset, after it and by recovery
 int unsigned ends_before;

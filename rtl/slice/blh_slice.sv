@@ -27,10 +27,10 @@ module blh_slice
 );
 
   // The guard takes a run end in the cycle before the sequencer's done flop,
-  // and the end reaches sm_done one way through the fabric plus Diag's output
-  // flop after that flop. A freeze that rises within END_WATCH cycles of the
+  // and the end reaches sm_done one way through the fabric plus Diag's port
+  // and output flops after that flop. A freeze that rises within END_WATCH cycles of the
   // handover leaves the warm reset time to stop it on the way.
-  localparam int unsigned END_WATCH = FABRIC_ONE_WAY + 3 - SLICE_FREEZE_LEAD;
+  localparam int unsigned END_WATCH = FABRIC_ONE_WAY + UNIT_PORT_STAGES + 3 - SLICE_FREEZE_LEAD;
 
   logic slice_por_n;
   logic slice_rst_n;
