@@ -63,36 +63,89 @@ synth-central-large: pnr-check-flow
 	python3 scripts/pnr_report.py --synth --work $(PNR_OUT) --flow-home $(FLOW_HOME) \
 	  $(addprefix central-large-,$(LARGE_CENTRAL_UNITS))
 
-# Run top-level tests on the routed small netlist in Icarus, from X
-GLS_OUT ?= $(BUILD_DIR)/gls/small
+# Gate-level runs of the small build in Icarus, from X. The testbench
+# replays bist_e2e and reset_warm_short with the reference model's runs from
+# the case file, and a Verilator run of the same testbench on the RTL shows
+# that it passes before gates.
+GLS_OUT ?= $(BUILD_DIR)/gls
 GLS_TESTS ?= bist_e2e reset_warm_short
 GLS_TIMEOUT ?= 7200
+GLS_CASE = dv/tests/cases/blh_gls_small.txt
+GLS_TB = dv/gls/blh_gls_tb.v dv/gls/blh_gls_part.v syn/gls/blh_gls_known_chk.v
 GLS_NETLISTS = $(PNR_RESULTS)/blh_lbist_small/base/6_final.v \
   $(PNR_RESULTS)/blh_lbist_small_blh_slice/base/6_final.v
-GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
-  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v \
-  $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_64x256.sv
-GLS_PACKAGES = $(filter %_pkg.sv,$(shell grep -v -E '^[[:space:]]*(//|\#|$$)' rtl/blh_lbist_small.f))
+GLS_SYNTH_NETLIST ?= $(BUILD_DIR)/syn/results/asap7/blh_lbist_small/base/1_2_yosys.v
+GLS_STDCELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELLS = $(wildcard $(GLS_STDCELLS)/*RVT*.v) $(GLS_STDCELLS)/empty.v syn/gls/fakeram7_64x256.v
 
-.PHONY: gls-small
-gls-small: pnr-check-flow
-	@for netlist in $(GLS_NETLISTS); do \
-	  if [[ ! -f $$netlist ]]; then echo "gls-small: $$netlist is missing, run make pnr-small first"; exit 1; fi; \
+.PHONY: gls-small gls-synth-small gls-rtl-small gls-cases
+
+# Write the case file from the reference model
+gls-cases:
+	@echo "=== gls cases: build the generator"
+	@mkdir -p $(GLS_OUT)/cases
+	verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -j 2 \
+	  rtl/build/small/blh_build_pkg.sv rtl/blh_pkg.sv -f dv/model/blh_model.f dv/gls/blh_gls_case_gen.sv \
+	  --top-module blh_gls_case_gen --Mdir $(GLS_OUT)/cases/obj -o gen > $(GLS_OUT)/cases/build.log 2>&1 \
+	  || { tail -n 30 $(GLS_OUT)/cases/build.log; exit 1; }
+	$(GLS_OUT)/cases/obj/gen +CASE=$(GLS_CASE)
+
+# Compile the testbench with the netlists and run every test: $(1) name, $(2) netlists
+define gls_run
+	@for netlist in $(2); do \
+	  if [[ ! -f $$netlist ]]; then echo "gls $(1): $$netlist is missing"; exit 1; fi; \
 	done
-	@echo "=== gls small build: compile"
-	@mkdir -p $(GLS_OUT)
-	@grep -v '\.c$$' dv/tb/blh_tb_top.f > $(GLS_OUT)/tb.f
-	iverilog -g2012 -o $(GLS_OUT)/sim -s blh_tb_top -s blh_gls_known_chk \
-	  $(GLS_CELLS) $(GLS_NETLISTS) $(GLS_PACKAGES) $(call top_sample_pkg,small) $(call top_sample,small) \
-	  -f $(GLS_OUT)/tb.f syn/gls/blh_gls_known_chk.v > $(GLS_OUT)/compile.log 2>&1 \
-	  || { tail -n 30 $(GLS_OUT)/compile.log; echo "gls-small: Icarus could not compile the testbench"; exit 1; }
+	@if [[ ! -d $(GLS_STDCELLS) ]]; then echo "gls $(1): no ASAP7 cell models in $(GLS_STDCELLS)"; exit 1; fi
+	@echo "=== gls $(1): compile"
+	@mkdir -p $(GLS_OUT)/$(1)
+	iverilog -g2012 -o $(GLS_OUT)/$(1)/sim -s blh_gls_tb $(GLS_CELLS) $(2) $(GLS_TB) \
+	  > $(GLS_OUT)/$(1)/compile.log 2>&1 \
+	  || { tail -n 30 $(GLS_OUT)/$(1)/compile.log; echo "gls $(1): Icarus could not compile"; exit 1; }
 	@status=0; \
 	for test in $(GLS_TESTS); do \
-	  echo "=== gls small build: $$test"; \
-	  log=$(GLS_OUT)/$$test.log; \
-	  mkdir -p $(GLS_OUT)/$$test; \
-	  timeout $(GLS_TIMEOUT) vvp -n $(GLS_OUT)/sim +TEST=$$test +OUT=$(GLS_OUT)/$$test > $$log 2>&1 || status=1; \
+	  echo "=== gls $(1): $$test"; \
+	  log=$(GLS_OUT)/$(1)/$$test.log; \
+	  start=$$(date +%s); \
+	  timeout $(GLS_TIMEOUT) stdbuf -oL vvp -n $(GLS_OUT)/$(1)/sim +TEST=$$test +CASE=$(GLS_CASE) \
+	    > $$log 2>&1 || status=1; \
 	  grep -E '^(PASS|FAIL|GLS:)|ERROR' $$log | head -n 16; \
-	  grep -q '^PASS' $$log && grep -q '^GLS: PASS' $$log || { echo "gls $$test: FAIL"; status=1; }; \
+	  if grep -q '^PASS' $$log && grep -q '^GLS: PASS' $$log; then \
+	    echo "gls $(1) $$test: PASS in $$(( $$(date +%s) - start )) s"; \
+	  else \
+	    echo "gls $(1) $$test: FAIL, see $$log"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+endef
+
+# Routed small build: the top and its slice macro
+gls-small: pnr-check-flow
+	$(call gls_run,small,$(GLS_NETLISTS))
+
+# Synthesized small build, before layout
+gls-synth-small: pnr-check-flow
+	$(call gls_run,synth-small,$(GLS_SYNTH_NETLIST))
+
+# The same testbench on the RTL in Verilator
+gls-rtl-small:
+	@echo "=== gls rtl-small: build"
+	@mkdir -p $(GLS_OUT)/rtl-small
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ps/1ps \
+	  --x-assign unique --x-initial unique -j 2 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+	  -f rtl/blh_lbist_small.f -f $(CHK_LIST) $(GLS_TB) --top-module blh_gls_tb \
+	  --Mdir $(GLS_OUT)/rtl-small/obj -o sim > $(GLS_OUT)/rtl-small/build.log 2>&1 \
+	  || { tail -n 30 $(GLS_OUT)/rtl-small/build.log; exit 1; }
+	@status=0; \
+	for test in $(GLS_TESTS); do \
+	  echo "=== gls rtl-small: $$test"; \
+	  log=$(GLS_OUT)/rtl-small/$$test.log; \
+	  $(GLS_OUT)/rtl-small/obj/sim +TEST=$$test +CASE=$(GLS_CASE) +verilator+seed+$(SEED) \
+	    +verilator+rand+reset+2 > $$log 2>&1 || status=1; \
+	  grep -E '^(PASS|FAIL|GLS:)|ERROR|%Error' $$log | head -n 16; \
+	  if grep -q '^PASS' $$log && ! grep -q '%Error' $$log; then \
+	    echo "gls rtl-small $$test: PASS"; \
+	  else \
+	    echo "gls rtl-small $$test: FAIL, see $$log"; status=1; \
+	  fi; \
 	done; \
 	exit $$status

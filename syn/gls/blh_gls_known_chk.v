@@ -9,23 +9,23 @@ module blh_gls_known_chk;
   integer checked_cycles;
   integer errors;
 
-  wire resets_released = (blh_tb_top.dut.por_n === 1'b1) && (blh_tb_top.dut.rst_n === 1'b1);
+  wire resets_released = (blh_gls_tb.dut.por_n === 1'b1) && (blh_gls_tb.dut.rst_n === 1'b1);
 
   wire [1023:0] control_outputs = {
-    blh_tb_top.dut.part_scan_en,
-    blh_tb_top.dut.part_tp_en,
-    blh_tb_top.dut.part_cg_en,
-    blh_tb_top.dut.part_clamp,
-    blh_tb_top.dut.part_reset_req,
-    blh_tb_top.dut.part_quiesce_req,
-    blh_tb_top.dut.sm_done,
-    blh_tb_top.dut.sm_fault_valid,
-    blh_tb_top.dut.irq,
-    blh_tb_top.dut.PREADY,
-    blh_tb_top.dut.PSLVERR,
-    blh_tb_top.dut.ate_in_ready,
-    blh_tb_top.dut.ate_out_valid,
-    blh_tb_top.dut.tdo_en
+    blh_gls_tb.dut.part_scan_en,
+    blh_gls_tb.dut.part_tp_en,
+    blh_gls_tb.dut.part_cg_en,
+    blh_gls_tb.dut.part_clamp,
+    blh_gls_tb.dut.part_reset_req,
+    blh_gls_tb.dut.part_quiesce_req,
+    blh_gls_tb.dut.sm_done,
+    blh_gls_tb.dut.sm_fault_valid,
+    blh_gls_tb.dut.irq,
+    blh_gls_tb.dut.PREADY,
+    blh_gls_tb.dut.PSLVERR,
+    blh_gls_tb.dut.ate_in_ready,
+    blh_gls_tb.dut.ate_out_valid,
+    blh_gls_tb.dut.tdo_en
   };
 
   initial begin
@@ -35,7 +35,7 @@ module blh_gls_known_chk;
   end
 
   // Check every clk cycle once the resets have settled
-  always @(posedge blh_tb_top.dut.clk) begin
+  always @(posedge blh_gls_tb.dut.clk) begin
     if (!resets_released) begin
       settled_cycles <= 0;
     end else if (settled_cycles < SETTLE_CYCLES) begin
@@ -56,7 +56,8 @@ module blh_gls_known_chk;
     if (checked_cycles == 0) begin
       $display("GLS: FAIL, the resets never released");
     end else if (errors != 0) begin
-      $display("GLS: FAIL, %0d of %0d cycles with an unknown control output", errors, checked_cycles);
+      $display("GLS: FAIL, %0d of %0d cycles with an unknown control output", errors,
+               checked_cycles);
     end else begin
       $display("GLS: PASS, control outputs known for %0d cycles after reset", checked_cycles);
     end

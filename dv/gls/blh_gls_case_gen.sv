@@ -1,0 +1,167 @@
+// Gate-level run cases from the reference model
+
+module blh_gls_case_gen;
+  import blh_model_pkg::*;
+
+  localparam int unsigned CHAINS = blh_build_pkg::NUM_CHAINS;
+  localparam int unsigned DOMAINS = blh_build_pkg::NUM_DOMAINS;
+  localparam int unsigned WINDOW_BASE = 'h1000;
+  localparam int unsigned TABLE_BASE = 'h8000;
+  localparam int unsigned EXPECTED_CRC = 'h18;
+
+  // The draws use their own generator, so the case file does not depend on
+  // the simulator's random number sequence
+  bit [63:0] random_state = 64'h9E37_79B9_7F4A_7C15;
+  int file;
+
+  function automatic bit [31:0] draw();
+    random_state ^= random_state << 13;
+    random_state ^= random_state >> 7;
+    random_state ^= random_state << 17;
+    return random_state[63:32];
+  endfunction
+
+  function automatic bit [63:0] draw_seed();
+    bit [63:0] value = {draw(), draw()};
+    return (value == 0) ? 64'h1 : value;
+  endfunction
+
+  // Fill a table with random entries
+  function automatic void fill_table(ref blh_interval_entry entries[$], input int unsigned count,
+                                     input int unsigned min_patterns,
+                                     input int unsigned max_patterns);
+    entries.delete();
+    for (int unsigned k = 0; k < count; k++) begin
+      blh_interval_entry entry = new();
+      entry.seed = draw_seed();
+      entry.patterns = min_patterns + draw() % (max_patterns - min_patterns + 1);
+      entry.tp_en = 8'(draw());
+      entry.weight_en = 1'(draw());
+      entry.hold_threshold = draw() % 2 ? 4'(draw()) : 4'h0;
+      entries.push_back(entry);
+    end
+  endfunction
+
+  // Random timing inside the legal set, with domain 1 at 1:2
+  function automatic void random_timing(blh_run_config cfg);
+    cfg.dead_pre  = draw() % 3;
+    cfg.dead_post = draw() % 3;
+    for (int unsigned d = 0; d < DOMAINS; d++) begin
+      cfg.pulses[d]  = 1 + draw() % 2;
+      cfg.stagger[d] = draw() % 4;
+    end
+    cfg.ratio_code[1] = 1;
+    cfg.divider = 2 * (1 + draw() % 2);
+    for (int unsigned c = 0; c < CHAINS; c++) cfg.chain_mask[c] = (draw() % 100) < 10;
+  endfunction
+
+  function automatic void random_weights(blh_run_config cfg);
+    foreach (cfg.weight[g]) cfg.weight[g] = 4'(draw());
+  endfunction
+
+  // Compute the goldens on the fault-free partition, flip the goldens of
+  // golden_flip, then compute the run and write it out
+  task automatic write_run(string name, int unsigned partition, blh_run_config cfg,
+                           blh_interval_entry entries[$], bit [15:0] golden_flip = 0);
+    blh_generic_part_model part = new();
+    blh_run_model golden_run;
+    blh_run_model run;
+    int unsigned offsets[$];
+    bit [31:0] crc;
+    int unsigned window = WINDOW_BASE + 'h100 * partition;
+
+    // Compute the goldens and the expected run
+    cfg.intervals = entries.size();
+    golden_run = new(cfg, entries, part, partition);
+    golden_run.run_bist();
+    foreach (entries[k]) begin
+      entries[k].golden = golden_run.signature[k];
+      if (golden_flip[k]) entries[k].golden ^= 64'h1 << (draw() % 64);
+    end
+    run = new(cfg, entries, part, partition);
+    run.run_bist();
+    crc = run.table_crc();
+    cfg.reg_offsets(offsets);
+
+    // Write the header
+    $fdisplay(file, "run %s %0d %0d %0d %0d %0d %0d %0d %0d %h %0d %0d %0d", name, partition,
+              cfg.intervals, cfg.chain_length, cfg.divider, cfg.ratio_code[0], cfg.ratio_code[1],
+              cfg.se_depth, run.outcome(crc), run.fail_bitmap,
+              offsets.size() + 5 * entries.size() + 1, run.shifts.size(), run.records.size());
+
+    // Write the register writes, each read back by the testbench
+    foreach (offsets[i]) begin
+      $fdisplay(file, "w %h %h", 16'(window + offsets[i]), cfg.reg_word(offsets[i]));
+    end
+    foreach (entries[k]) begin
+      for (int unsigned offset = 0; offset <= 'h10; offset += 4) begin
+        $fdisplay(file, "w %h %h", 16'(TABLE_BASE + 'h200 * partition + 'h20 * k + offset),
+                  entries[k].part_word(offset));
+      end
+    end
+    $fdisplay(file, "w %h %h", 16'(window + EXPECTED_CRC), crc);
+
+    // Write the scan_in of every shift pulse
+    foreach (run.shifts[i]) $fdisplay(file, "s %h", run.shifts[i].scan_in);
+
+    // Write the fail records
+    foreach (run.records[i]) begin
+      $fdisplay(file, "f %0d %0d %0d %h %h", run.records[i].kind, run.records[i].interval,
+                run.records[i].pattern, run.records[i].expected, run.records[i].actual);
+    end
+    $display("case %s: partition %0d, %0d intervals, %0d shifts, result %0d, bitmap %h", name,
+             partition, cfg.intervals, run.shifts.size(), run.outcome(crc), run.fail_bitmap);
+  endtask
+
+  initial begin
+    string path;
+    blh_run_config cfg;
+    blh_interval_entry entries[$];
+
+    if (!$value$plusargs("CASE=%s", path)) path = "blh_gls_small.txt";
+    file = $fopen(path, "w");
+    if (file == 0) $fatal(1, "cannot write %s", path);
+    $fdisplay(file, "# Generated by dv/gls/blh_gls_case_gen.sv from the reference model");
+
+    // Pass on partition 1 with random timing, as in bist_e2e
+    cfg = new();
+    cfg.chain_length = 8;
+    random_timing(cfg);
+    random_weights(cfg);
+    fill_table(entries, 3, 2, 3);
+    write_run("e2e_pass", 1, cfg, entries);
+
+    // Fail in interval 1 through a flipped golden, for the fail-log signatures
+    cfg = new();
+    cfg.chain_length = 6;
+    random_timing(cfg);
+    fill_table(entries, 3, 1, 3);
+    write_run("e2e_fail", 1, cfg, entries, 16'h2);
+
+    // Long run cut by the one-cycle warm reset, as in reset_warm_short
+    cfg = new();
+    cfg.chain_length = 6;
+    cfg.dead_pre = 2;
+    cfg.dead_post = 1;
+    foreach (cfg.pulses[d]) cfg.pulses[d] = 2;
+    random_weights(cfg);
+    fill_table(entries, 2, 12, 12);
+    write_run("warm_cut", 1, cfg, entries);
+
+    // Run after the recovery
+    cfg = new();
+    cfg.chain_length = 5;
+    cfg.dead_pre = 2;
+    cfg.dead_post = 1;
+    foreach (cfg.pulses[d]) cfg.pulses[d] = 2;
+    random_weights(cfg);
+    fill_table(entries, 1, 3, 3);
+    write_run("warm_after", 1, cfg, entries);
+
+    $fdisplay(file, "end");
+    $fclose(file);
+    $display("PASS case file %s written", path);
+    $finish;
+  end
+
+endmodule
