@@ -361,6 +361,31 @@ module blh_gls_tb;
     end
   end
 
+  // Print every change at the checked partition's control ports with +TRACE
+  reg trace_en;
+  reg [15:0] trace_q;
+  integer trace_part = 1;
+  always @(check_part) if (check_part >= 0) trace_part = check_part;
+  wire [15:0] trace_now = {
+    part_scan_en[trace_part],
+    part_clamp[trace_part],
+    part_quiesce_req[trace_part],
+    part_quiesce_ack[trace_part],
+    part_reset_req[trace_part],
+    part_reset_done[trace_part],
+    part_cg_en[trace_part*DOMAINS+:DOMAINS],
+    part_tp_en[trace_part*NUM_TP+:NUM_TP]
+  };
+  initial trace_en = $test$plusargs("TRACE");
+  always @(negedge clk) begin
+    if (trace_en && trace_now !== trace_q) begin
+      $display("trace cycle %0d: scan_en %b clamp %b quiesce %b/%b reset %b/%b cg_en %b tp_en %h",
+               cycle, trace_now[15], trace_now[14], trace_now[13], trace_now[12], trace_now[11],
+               trace_now[10], trace_now[9:8], trace_now[7:0]);
+    end
+    trace_q = trace_now;
+  end
+
   // Stop a test that hangs
   initial begin
     wait (cycle >= WATCHDOG_CYCLES);
@@ -711,12 +736,15 @@ module blh_gls_tb;
     end
   endtask
 
+  // The waits look 1 ps after the falling edge, once the monitors have run,
+  // so that the gate-level and RTL runs keep the same cycle
   task wait_done(input integer p, input integer limit, output seen);
     integer count;
     begin
       count = 0;
       while (done_count[p] == done_mark && count < limit) begin
         @(negedge clk);
+        #1;
         count = count + 1;
       end
       seen = (done_count[p] != done_mark);
@@ -749,6 +777,7 @@ module blh_gls_tb;
       count = 0;
       while (report_count[p] == report_mark && count < limit) begin
         @(negedge clk);
+        #1;
         count = count + 1;
       end
       seen = (report_count[p] != report_mark);
@@ -998,6 +1027,7 @@ module blh_gls_tb;
       count = 0;
       while (check_index < 40 && count < 100000) begin
         @(negedge clk);
+        #1;
         count = count + 1;
       end
       check_value("shift pulses before the warm reset", check_index >= 40, 1);
