@@ -47,8 +47,8 @@ Testbench
 ---------
 
 The testbench drives every port of ``blh_lbist``. The APB master keeps the
-APB4 timing of the top-level agent and checks the wait states (1 for a write,
-2 for a read) while no snapshot can hold ``PREADY`` low. The safety-manager
+APB4 timing of the top-level agent, and in ``bist_e2e`` it checks that every
+write takes 1 wait state and every read 2. The safety-manager
 port pulses ``sm_test_req`` for one cycle and holds ``sm_fault_ready`` high.
 The TAP stays in Test-Logic-Reset with ``tms`` high and ``tck`` running at
 50 MHz. The ATE groups are idle.

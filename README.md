@@ -77,7 +77,8 @@ through reset, while the other partitions keep running.
 `doc/interface.rst` specifies the ports, registers and protocols, and
 `sw/blh_regs.h` is the register header. `doc/design_review.rst` lists the
 review findings and the tests that cover them, `doc/formal.rst` the formal
-proofs and `doc/coverage.rst` the coverage flow.
+proofs, `doc/coverage.rst` the coverage flow and `doc/gate_level.rst` the
+gate-level run.
 
 ## Repository layout
 
@@ -261,6 +262,8 @@ one-period maximum delay with no hold check on the bundled data between
 | `make pnr-report` | `scripts/pnr_report.py` over the routed blocks: cells, area, utilization, setup and hold slack per corner and clock, DRC, unrouted nets and power, and the flop-to-port check of the large central blocks |
 | `make synth-central-large` | The flow's synthesis of each large central block, then `scripts/pnr_report.py --synth`: cells against the 50,000 limit and the flop-to-port check |
 | `make gls-small` | `bist_e2e` and `reset_warm_short` on the routed small netlist in Icarus |
+| `make gls-small` | `bist_e2e` and `reset_warm_short` on the routed small netlist in Icarus, from X (`doc/gate_level.rst`) |
+| `make gls-synth-small`, `make gls-rtl-small` | The same gate-level testbench on the synthesized small netlist in Icarus, and on the RTL in Verilator |
 
 Set `FLOW_HOME` to the flow's `flow` folder. Results go to `build/pnr/`.
 
@@ -303,6 +306,21 @@ load.
 | Small | 114,378 | +376 ps | +48 ps | +905 ps | -1.6 ps |
 | Large | 637,035 | +193 ps | +48 ps | +819 ps | -1.6 ps |
 
+The gate-level testbench replays `bist_e2e` and `reset_warm_short` from X in
+Icarus with the ASAP7 cell models, checks the scan-in streams, results and
+fail-log signatures against the reference model, and requires every control
+output to be known from `por_n` release onward (`doc/gate_level.rst`). It
+runs zero-delay, without SDF.
+
+| Netlist | `bist_e2e` | `reset_warm_short` | Measured by |
+|---|---|---|---|
+| RTL, Verilator, bound checkers on | pass, 1,808 cycles | pass, 1,310 cycles | `make gls-rtl-small` |
+| Synthesized small build, 131,447 cells | pass in 337 s, control outputs known in all 1,798 cycles | pass in 217 s, known in all 1,300 cycles | `make synth-small`, `make gls-synth-small` |
+| Routed small build | not run, no routed netlist yet | not run | `make gls-small` |
+
+With `+TRACE`, the partition-port changes of the synthesized netlist in
+`reset_warm_short` match the RTL run cycle for cycle.
+
 ## Known issues
 
 - The only layout so far is the small slice, from the RTL before the
@@ -322,6 +340,14 @@ load.
 - `make gls-small` cannot run: no routed small netlist exists, and the
   top-level testbench does not compile in Icarus 13, which rejects the
   unpacked array parameters of `blh_pkg` and the testbench classes.
+- The large central units are cut at module ports that are not flop-to-port
+  (DR-17), and `blh_access` (92,883 cells) is expected to need more than the
+  machine's 24 GB to route. Both need an RTL change before the large central
+  blocks can be laid out.
+- `make gls-small` has not run, because no routed small netlist exists. The
+  gate-level testbench leaves out the TAP access that the top-level
+  `reset_warm_short` sends across the warm reset, the mission traffic behind
+  the fences, X sources, 1:4 domains, the scan-enable pipeline and ATE mode.
 - The whole-design timing (`make synth`, `make timing`) was not rerun after
   the slice boundary flops and the new SDC. The last figures show hold at BC
   missing by 1.6 ps at the active table RAM macro's write-data pins.
