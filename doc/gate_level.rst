@@ -100,11 +100,16 @@ bist_e2e          The identification registers and the APB error responses.
                   carry the model's expected and actual signatures.
 reset_warm_short  A cancelled request raises ``irq``. A run of 2 intervals of
                   12 patterns is cut by ``rst_n`` low for one cycle after 40
-                  shift pulses. The APB read in the first cycle after the
-                  release must return the BUDGET reset value with 5 to 12
-                  wait states. Recovery must keep every ``cg_en`` low until
-                  ``reset_req`` rises, raise ``reset_req`` at least 5 cycles
-                  after ``scan_en`` falls with ``tp_en`` low, end with
+                  shift pulses. From 4 cycles after ``rst_n`` falls until 5
+                  cycles after it rises, the partition must hold its frozen
+                  outputs with every ``cg_en`` low and ``PREADY`` must stay
+                  low. While the core is in reset, ``sm_done``,
+                  ``sm_fault_valid``, ``irq`` and the ATE valid and ready
+                  outputs must be low. The APB read in the first cycle after
+                  the release must return the BUDGET reset value with 5 to
+                  12 wait states. Recovery must keep every ``cg_en`` low
+                  until ``reset_req`` rises, raise ``reset_req`` at least 5
+                  cycles after ``scan_en`` falls with ``tp_en`` low, end with
                   RECOVERED and its fault report, and leave every register at
                   its reset value. A new run on that partition must then pass
                   as the model predicts.
@@ -113,9 +118,10 @@ reset_warm_short  A cancelled request raises ``irq``. A run of 2 intervals of
 ``syn/gls/blh_gls_known_chk.v`` checks, on every ``clk`` edge from the first
 one after ``por_n`` releases, that these outputs have no unknown bit:
 ``part_scan_en``, ``part_tp_en``, ``part_cg_en``, ``part_clamp``,
-``part_reset_req``, ``part_quiesce_req``, ``sm_done``, ``sm_fault_valid``,
-``irq``, ``PREADY``, ``PSLVERR``, ``ate_in_ready``, ``ate_out_valid`` and
-``tdo_en``. The check continues through the one-cycle warm reset.
+``part_reset_req``, ``part_quiesce_req``, ``sm_done``, ``sm_result``,
+``sm_fault_valid``, ``sm_fault_partition``, ``sm_fault_code``,
+``sm_fault_interval``, ``irq``, ``PREADY``, ``PSLVERR``, ``ate_in_ready``,
+``ate_out_valid`` and ``tdo_en``. The check continues through the one-cycle warm reset.
 
 The table RAM macro ``fakeram7_64x256`` has no simulation model in the flow,
 so ``syn/gls/fakeram7_64x256.v`` provides one. Its read data turn unknown

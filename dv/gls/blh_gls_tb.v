@@ -361,6 +361,69 @@ module blh_gls_tb;
     end
   end
 
+  // Check the frozen outputs from 4 cycles after rst_n falls until 5 cycles
+  // after it rises, and that nothing is offered while the core is in reset
+  reg freeze_active;
+  reg freeze_taken;
+  reg freeze_rose;
+  reg [63:0] freeze_rise;
+  reg [PARTS-1:0] frozen_out_of_service;
+  reg [PARTS-1:0] frozen_scan_en;
+  reg [PARTS-1:0] frozen_clamp;
+  reg [PARTS-1:0] frozen_reset_req;
+  reg [PARTS-1:0] frozen_quiesce_req;
+  reg [PARTS*NUM_TP-1:0] frozen_tp_en;
+  integer fp;
+  always @(negedge clk) begin
+    if (freeze_active && cycle >= watch_fall + 4) begin
+      if (!freeze_taken) begin
+        frozen_scan_en = part_scan_en;
+        frozen_tp_en = part_tp_en;
+        frozen_clamp = part_clamp;
+        frozen_reset_req = part_reset_req;
+        frozen_quiesce_req = part_quiesce_req;
+        frozen_out_of_service = part_clamp | (part_quiesce_req & part_quiesce_ack);
+        freeze_taken = 1'b1;
+        $display(
+            "%0t freeze: out of service %b, scan_en %b, clamp %b, reset_req %b, quiesce_req %b",
+            $time, frozen_out_of_service, frozen_scan_en, frozen_clamp, frozen_reset_req,
+            frozen_quiesce_req);
+        check_value("partitions out of service at the freeze", frozen_out_of_service,
+                    1 << watch_part);
+      end
+      if (freeze_rose && cycle > freeze_rise + 5) begin
+        freeze_active = 1'b0;
+      end else begin
+        for (fp = 0; fp < PARTS; fp = fp + 1) begin
+          if (frozen_out_of_service[fp] && (part_scan_en[fp] !== frozen_scan_en[fp] ||
+              part_tp_en[fp*NUM_TP+:NUM_TP] !== frozen_tp_en[fp*NUM_TP+:NUM_TP] ||
+              part_clamp[fp] !== frozen_clamp[fp] || part_reset_req[fp] !== frozen_reset_req[fp] ||
+              part_quiesce_req[fp] !== frozen_quiesce_req[fp] ||
+              part_cg_en[fp*DOMAINS+:DOMAINS] !== 0)) begin
+            error_count();
+            $display(
+                "%0t ERROR partition %0d frozen out of service, cycle %0d after rst_n fell: scan_en %b tp_en %h clamp %b reset_req %b quiesce_req %b cg_en %b",
+                $time, fp, cycle - watch_fall, part_scan_en[fp], part_tp_en[fp*NUM_TP+:NUM_TP],
+                part_clamp[fp], part_reset_req[fp], part_quiesce_req[fp],
+                part_cg_en[fp*DOMAINS+:DOMAINS]);
+          end
+        end
+        if (cycle >= watch_fall + 5 && (!freeze_rose || cycle <= freeze_rise + 1) &&
+            {sm_done, sm_fault_valid, irq, ate_out_valid, ate_in_ready} !== 0) begin
+          error_count();
+          $display(
+              "%0t ERROR cycle %0d after rst_n fell: sm_done %b sm_fault_valid %b irq %b ate_out_valid %b ate_in_ready %b",
+              $time, cycle - watch_fall, sm_done, sm_fault_valid, irq, ate_out_valid, ate_in_ready);
+        end
+        if (PSEL && PENABLE && PREADY !== 1'b0) begin
+          error_count();
+          $display("%0t ERROR PREADY %b %0d cycles after rst_n fell", $time, PREADY,
+                   cycle - watch_fall);
+        end
+      end
+    end
+  end
+
   // Print every change at the checked partition's control ports with +TRACE
   reg trace_en;
   reg [15:0] trace_q;
@@ -634,6 +697,7 @@ module blh_gls_tb;
       check_part = -1;
       check_stop = 1'b0;
       watch_active = 1'b0;
+      freeze_active = 1'b0;
       part_check_en = 1'b0;
       ratio_codes = 0;
       part_lengths = 0;
@@ -1042,10 +1106,15 @@ module blh_gls_tb;
       watch_reset_q = (part_reset_req[p] === 1'b1);
       watch_reset_seen = watch_reset_q;
       watch_active = 1'b1;
+      freeze_taken = 1'b0;
+      freeze_rose = 1'b0;
+      freeze_active = 1'b1;
       $display("%0t rst_n asserted after %0d shift pulses", $time, check_index);
       rst_n = 1'b0;
       @(negedge clk);
       rst_n = 1'b1;
+      freeze_rise = cycle;
+      freeze_rose = 1'b1;
 
       // Read in the first cycle after the reset ends
       apb_transfer(1'b0, REG_BUDGET, 32'h0, 4'h0, 1'b1, rdata, error);
