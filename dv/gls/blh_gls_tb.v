@@ -207,9 +207,13 @@ module blh_gls_tb;
     end
   endgenerate
 
-  // Keep the TAP in Test-Logic-Reset with tck running
+  // Keep the TAP in Test-Logic-Reset with tck running. One pulse comes
+  // first, inside the resets, because in the RTL run a reset synchronizer
+  // that starts at 0 gives the TCK flops no reset edge.
   initial begin
     tck = 1'b0;
+    #200 tck = 1'b1;
+    #200 tck = 1'b0;
     forever #(TCK_HALF_PERIOD_PS) tck = ~tck;
   end
 
