@@ -314,8 +314,8 @@ runs zero-delay, without SDF.
 
 | Netlist | `bist_e2e` | `reset_warm_short` | Measured by |
 |---|---|---|---|
-| RTL, Verilator, bound checkers on | pass, 1,808 cycles | pass, 1,310 cycles | `make gls-rtl-small` |
-| Synthesized small build, 131,447 cells | pass in 280 s, control outputs known in all 1,798 cycles | pass in 192 s, known in all 1,300 cycles | `make synth-small`, `make gls-synth-small` |
+| RTL, Verilator, bound checkers on | pass, 1,808 cycles, seeds 1 to 8 | pass, 1,310 cycles, seeds 1 to 8 | `make gls-rtl-small SEED=<n>` |
+| Synthesized small build, 131,447 cells | pass in 264 s, control outputs known in all 1,798 cycles | pass in 201 s, known in all 1,300 cycles | `make synth-small`, `make gls-synth-small` |
 | Routed small build | not run, no routed netlist yet | not run | `make gls-small` |
 
 With `+TRACE`, the partition-port changes of the synthesized netlist in
