@@ -318,8 +318,8 @@ runs zero-delay, without SDF.
 | Synthesized small build, 131,447 cells | pass in 264 s, control outputs known in all 1,798 cycles | pass in 201 s, known in all 1,300 cycles | `make synth-small`, `make gls-synth-small` |
 | Routed small build | not run, no routed netlist yet | not run | `make gls-small` |
 
-With `+TRACE`, the partition-port changes of the synthesized netlist in
-`reset_warm_short` match the RTL run cycle for cycle.
+With `+TRACE`, the control-port changes of the tested partition in the
+synthesized netlist match the RTL run cycle for cycle in both tests.
 
 ## Known issues
 
