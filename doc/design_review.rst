@@ -186,8 +186,9 @@ of the physical implementation added DR-15 to DR-19.
        builds (``make test-top``). The ``part_release`` proof asserts the
        margins at the slice flops and fails with either margin one cycle
        short (``make formal``). The gate-level run of ``reset_warm_short``
-       passes on the synthesized small netlist (``make gls-synth-small``),
-       and has not run on the routed small build (``make gls-small``).
+       passes on the synthesized small netlist (``make gls-synth-small``)
+       and on the synthesized small top with its routed slice macros, and
+       has not run on the routed small top (``make gls-small``).
    * - DR-16
      - Boundary flops add two cycles to every round trip. After ``rst_n``, a
        safety-manager request in the first cycle after the release reaches a

@@ -316,7 +316,8 @@ runs zero-delay, without SDF.
 |---|---|---|---|
 | RTL, Verilator, bound checkers on | pass, 1,808 cycles, seeds 1 to 8 | pass, 1,310 cycles, seeds 1 to 8 | `make gls-rtl-small SEED=<n>` |
 | Synthesized small build, 131,447 cells | pass in 264 s, control outputs known in all 1,798 cycles | pass in 201 s, known in all 1,300 cycles | `make synth-small`, `make gls-synth-small` |
-| Routed small build | not run, no routed netlist yet | not run | `make gls-small` |
+| Small top after synthesis (40,499 cells) with the routed slice macro (`6_final.v`) at every slice position | pass in 338 s, known in all 1,798 cycles | pass in 239 s, known in all 1,300 cycles | `make gls-small` with `GLS_NETLISTS` set to the top's `1_2_yosys.v` and the slice's `6_final.v` |
+| Routed small build | not run, no routed top netlist | not run | `make gls-small` |
 
 With `+TRACE`, the control-port changes of the tested partition in the
 synthesized netlist match the RTL run cycle for cycle in both tests.
@@ -344,7 +345,9 @@ synthesized netlist match the RTL run cycle for cycle in both tests.
   (DR-17), and `blh_access` (92,883 cells) is expected to need more than the
   machine's 24 GB to route. Both need an RTL change before the large central
   blocks can be laid out.
-- `make gls-small` has not run, because no routed small netlist exists. The
+- `make gls-small` has not run on the routed small top, because its layout
+  had not finished. It passes with the top after synthesis and the routed
+  slice. The
   gate-level testbench leaves out the TAP access that the top-level
   `reset_warm_short` sends across the warm reset, the mission traffic behind
   the fences, X sources, 1:4 domains, the scan-enable pipeline and ATE mode.
