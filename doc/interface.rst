@@ -812,10 +812,12 @@ release
 and the partition stays out of service. A faulted partition leaves that state
 only by ``CMD_RECOVER`` or ``por_n``. ``CMD_RECOVER`` restarts the exit from
 the reset handshake, with its timeouts, and ends with ``sm_done``. Its result
-is RECOVERED when the exit completes, or RESET_TIMEOUT again. A recover for a
-partition that is not faulted has no effect. A recover waits until the
-partition's previous fault report has been taken. Every expiry releases the run's
-cost.
+is RECOVERED when the exit completes, or RESET_TIMEOUT again. An abort that
+meets a reset-done expiry is dropped with the run, which ends with
+RESET_TIMEOUT, and it never carries over into a later recover. A recover for
+a partition that is not faulted has no effect. A recover waits until the
+partition's previous fault report has been taken. Every expiry releases the
+run's cost.
 
 Snapshot
 --------

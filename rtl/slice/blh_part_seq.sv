@@ -365,6 +365,11 @@ module blh_part_seq
     if (state_q == SEQ_IDLE) begin
       abort_d = ctrl.start && ctrl.abort_run;
       abort_budget_d = ctrl.abort_budget;
+    end else if (state_q == SEQ_FAULTED) begin
+      // Drop an abort that met the reset-done expiry, so that it never ends
+      // the later recover as ABORTED.
+      abort_d = 1'b0;
+      abort_budget_d = 1'b0;
     end else if (run_state && ctrl.abort_run && !abort_q) begin
       abort_d = 1'b1;
       abort_budget_d = ctrl.abort_budget;
