@@ -86,6 +86,7 @@ class blh_slice_tests;
       "depth_por": depth_por();
       "abort_windows": abort_windows();
       "abort_start_faulted": abort_start_faulted();
+      "recovery_aborts": recovery_aborts();
       default: known = 0;
     endcase
   endtask

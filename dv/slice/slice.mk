@@ -17,7 +17,8 @@ SHELL := /bin/bash
 SLICE_TESTS := bist_runs divider_ratios capture_pulses masks_weights_hold dr01_defect \
 	overhead abort_states warm_reset_states timeouts ate_run x_source hold_boundary \
 	depth_bist depth_overhead depth_abort depth_warm_reset depth_por abort_windows hold_at_start \
-	ate_short_chains tp_en_entry recovery_status rerun_limit ate_mask_ahead abort_start_faulted
+	ate_short_chains tp_en_entry recovery_status rerun_limit ate_mask_ahead abort_start_faulted \
+	recovery_aborts
 SLICE_TEST ?= $(SLICE_TESTS)
 SLICE_BUILDS ?= small large
 SLICE_SEED ?= 1
