@@ -90,6 +90,7 @@ module blh_sched_tb;
 
   sched_test test;
   sched_rerequest_case rerequest;
+  sched_cancel_request_case cancel_request;
   longint unsigned cycle_limit;
   longint unsigned cycles;
 
@@ -129,6 +130,7 @@ module blh_sched_tb;
              FABRIC_STAGES, seed);
     test = new(vif, mon);
     rerequest = new(test);
+    cancel_request = new(test);
     vif.rst_n = 1'b0;
     vif.cfg = '0;
     test.run_agents();
@@ -193,6 +195,8 @@ module blh_sched_tb;
     test.repriced_end();
     test.default_config();
     test.abort_behind_busy_end();
+    test.default_config();
+    cancel_request.run();
     test.default_config();
     rerequest.run();
 

@@ -373,5 +373,6 @@ package blh_sched_tb_pkg;
   `include "blh_sched_scoreboard.svh"
   `include "blh_sched_test.svh"
   `include "blh_sched_rerequest.svh"
+  `include "blh_sched_cancel_request.svh"
 
 endpackage

@@ -26,6 +26,7 @@ SCHED_TB_DEPS = $(SCHED_TB) \
 	dv/unit/sched/blh_sched_scoreboard.svh \
 	dv/unit/sched/blh_sched_test.svh \
 	dv/unit/sched/blh_sched_rerequest.svh \
+	dv/unit/sched/blh_sched_cancel_request.svh \
 	dv/model/blh_sched_model.svh
 
 SCHED_FLAGS = --binary --timing --assert -Wall -Wno-lint -Wno-style \
