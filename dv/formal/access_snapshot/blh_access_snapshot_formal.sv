@@ -177,7 +177,7 @@ module blh_access_snapshot_formal
       running_q <= '0;
       snapping_q <= '0;
     end else begin
-      snap_pending_q <= sched_access_snap_req.valid && !access_sched_snap_taken;
+      snap_pending_q <= sched_access_snap_req.valid && !access_sched_snap_taken && !snap_tail_q;
       snap_tail_q <= sched_access_snap_req.valid && access_sched_snap_taken;
       snap_req_q <= sched_access_snap_req;
       for (int unsigned p = 0; p < P; p++) begin
@@ -322,14 +322,27 @@ module blh_access_snapshot_formal
       if (snap_req_q.valid && u_access.u_snapshot.snap_rsp_q.valid) begin
         assert (snap_req_q.partition != u_access.u_snapshot.snap_rsp_q.partition);
       end
+      if (snap_req_q.valid) begin
+        assert (!running_q[snap_req_q.partition]);
+        if (snapping_q[snap_req_q.partition]) begin
+          assert (u_access.snap_busy && (snap_req_q.partition == u_access.snap_partition));
+        end
+      end
+      if (snap_pending_q || snap_tail_q) begin
+        assert (snap_req_q.valid && !(snap_pending_q && snap_tail_q));
+      end
       if (snap_req_q.valid && u_access.snap_ready) begin
         assert (!running_q[snap_req_q.partition] && !snapping_q[snap_req_q.partition]);
       end
       if (snap_req_q.valid && u_access.snap_busy &&
           (snap_req_q.partition == u_access.snap_partition)) begin
-        assert (capture || (u_access.u_snapshot.state_q == 3'd2 &&
-                            int'(u_access.u_snapshot.word_index_q) < 3 &&
-                            !u_access.u_snapshot.words_done_q));
+        if (capture) begin
+          assert (snap_pending_q && u_access.snap_taken_q);
+        end else begin
+          assert (u_access.u_snapshot.state_q == 3'd2 && !u_access.u_snapshot.words_done_q);
+          assert (int'(u_access.u_snapshot.word_index_q) == (snap_tail_q ? 0 : 1));
+          assert (!snap_pending_q);
+        end
       end
       if (u_access.snap_taken_q) begin
         assert (snap_req_q.valid && u_access.snap_busy &&
@@ -337,9 +350,6 @@ module blh_access_snapshot_formal
       end
       if (snap_tail_q) begin
         assert (u_access.snap_busy && (snap_req_q.partition == u_access.snap_partition));
-        assert (capture || (u_access.u_snapshot.state_q == 3'd2 &&
-                            int'(u_access.u_snapshot.word_index_q) < 2 &&
-                            !u_access.u_snapshot.words_done_q));
       end
       if (u_access.snap_busy && !capture) begin
         assert (u_access.u_snapshot.cfg_padded == cfg_captured_q);
