@@ -78,46 +78,73 @@ in the ``.sby`` file and the table below.
 Results
 -------
 
-All tasks passed. The times were measured on four cores with ``make formal
-FORMAL_HARNESS='part_*'`` (131 s of wall time) and ``make formal
-FORMAL_HARNESS='abort_*'`` (17 s), while other jobs loaded the machine. The
-four harnesses run together took 113 s. ``make formal
-FORMAL_HARNESS=pat_drain FORMAL_JOBS=2`` took 134 s.
+Every task passed in the last full run of ``make formal FORMAL_JOBS=2``,
+which took 195 s of wall time while other jobs loaded the machine. The
+``pat_drain`` harness was run alone with ``make formal FORMAL_HARNESS=pat_drain
+FORMAL_JOBS=2``.
+
+================ =========== ===== ====== ========
+Harness          Task        Depth Result Time
+================ =========== ===== ====== ========
+abort_bound      prove       -     PASS   8 s
+abort_bound      cover       40    PASS   3 s
+abort_slice      prove       -     PASS   7 s
+abort_slice      cover       40    PASS   14 s
+access_snapshot  prove       4     PASS   9 s
+access_snapshot  cover       30    PASS   57 s
+apb              prove       6     PASS   11 s
+apb              cover       30    PASS   18 s
+fail_log         prove       4     PASS   2 s
+fail_log         cover       40    PASS   2 s
+fifo             prove       3     PASS   1 s
+fifo             cover       40    PASS   1 s
+part_isolation   prove       20    PASS   6 s
+part_isolation   cover       30    PASS   7 s
+part_release     prove       -     PASS   5 s
+part_release     cover       50    PASS   94 s
+pat_drain        prove       -     PASS   8 s
+pat_drain        prove_small -     PASS   9 s
+pat_drain        cover       50    PASS   124 s
+rr_arb           prove       2     PASS   1 s
+rr_arb           cover       24    PASS   1 s
+sched_budget     prove       6     PASS   90 s
+sched_budget     cover       30    PASS   22 s
+tap_bridge       prove       24    PASS   2 s
+tap_bridge       cover       80    PASS   6 s
+================ =========== ===== ====== ========
+
+The properties of the partition harnesses are listed below. The central-unit
+proofs follow in their own section.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 28 24 10 16
+   :widths: 25 31 26 18
 
    * - Property
      - Unit and parameterization
      - Mode
-     - Time
      - Make target
    * - Partition isolation
      - ``blh_slice`` with ``blh_reset_ctrl``, any constant partition index
        (one task), formal build
      - Proved, k-induction of length 20
-     - 8 s
      - ``make formal FORMAL_HARNESS=part_isolation``
    * - Return to mission mode, freeze margins at the slice flops
      - ``blh_slice`` with ``blh_reset_ctrl``, any partition index, formal
        build
      - Proved, PDR
-     - 9 s
      - ``make formal FORMAL_HARNESS=part_release``
    * - Bounded abort, 57 cycles at the sequencer
      - ``blh_part_seq``, ``blh_part_guard``, ``blh_reset_ctrl`` and the
        slice's reset synchronizers and freeze flop, engine free within the
        engine-stop lemma, formal build
      - Proved, PDR
-     - 10 s
      - ``make formal FORMAL_HARNESS=abort_bound``
    * - Engine stop, waits within their timeouts, run end reported, also a
        run end kept through a warm reset
      - ``blh_slice`` with ``blh_reset_ctrl``, timeouts 0 to 5, any partition
        index, formal build
      - Proved, PDR
-     - 10 s
      - ``make formal FORMAL_HARNESS=abort_slice``
    * - No MISR result left when the drain condition holds
      - ``blh_slice`` with ``blh_reset_ctrl``, any partition index, formal
@@ -128,15 +155,15 @@ FORMAL_HARNESS=pat_drain FORMAL_JOBS=2`` took 134 s.
 
 Every harness has a cover task, and each reached all of its covers.
 
-=============== ===== ======================= ========
-Cover task      Depth Deepest cover reached   Time
-=============== ===== ======================= ========
-part_isolation  30    step 15                 10 s
-part_release    50    step 46                 130 s
-abort_bound     40    step 28                 4 s
-abort_slice     40    step 24                 15 s
-pat_drain       50    step 49                 124 s
-=============== ===== ======================= ========
+=============== ===== =======================
+Cover task      Depth Deepest cover reached
+=============== ===== =======================
+part_isolation  30    step 15
+part_release    50    step 46
+abort_bound     40    step 28
+abort_slice     40    step 24
+pat_drain       50    step 49
+=============== ===== =======================
 
 The release cover after a warm reset in mid-shift sets the run time of
 ``make formal`` for these harnesses. Its trace runs through the freeze lead,
@@ -345,8 +372,7 @@ last run of ``make formal``.
        snapshot outside its run, the copy is the shadow as it stood at the
        start, and prefetches return what the snapshot wrote
      - ``blh_access``, small build
-     - Bounded to depth 10. Induction has not closed since the unit port
-       registers were added.
+     - Proved, k-induction of length 4
      - ``access_snapshot``
    * - ``PREADY`` and ``PSLVERR`` follow APB4, nothing is taken in warm
        reset or while Access is frozen (one cycle after the reset controller,
@@ -377,6 +403,19 @@ last run of ``make formal``.
      - ``blh_diag``, large build
      - Proved, k-induction of length 4
      - ``fail_log``
+
+The snapshot harness stands in for the scheduler. It holds a request until
+Access shows it taken and may keep it for one more cycle, because the
+scheduler sees the taken flag through its own port register. After that
+cycle the request is dropped, or a new one is raised for a partition that is
+neither running nor under snapshot. The induction is strengthened with
+assertions that tie the harness's copy of the request to the port register
+in Access and to the snapshot engine. A request that is still held is never
+for a running partition, and a request for the partition under snapshot is
+the one the engine took, seen only in its capture cycle or its first two copy
+cycles. The table read credits held by the fabric, the entries of the request
+queue, the port register and the credit flop always add up to
+``TABLE_REQ_DEPTH``.
 
 The scheduler harness reads the running sums, the hold state and the
 snapshot state through signals of ``blh_scheduler``, and the Access harnesses
