@@ -3,8 +3,10 @@
 set clk_period 1667
 set tck_period 20000
 
-# Clock insertion at the top-level flops at the slow corner
-set clk_insertion 250
+# Clock insertion at the top-level flops at the slow corner. The tree of the
+# whole small build is 7 to 8 buffers deep and reaches about 700 ps. An estimate of
+# 250 ps left the input ports 450 ps short of hold and drew 7,000 hold buffers.
+set clk_insertion 700
 set tck_insertion 80
 
 source $::env(BLH_SYN_DIR)/ports.tcl
