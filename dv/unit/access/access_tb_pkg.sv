@@ -13,6 +13,12 @@ package access_tb_pkg;
   localparam bit [31:0] IDCODE_VALUE = 32'h1B1E_0001;
   localparam int ENTRY_BITS = 160;
 
+  // Warm reset at the Access ports as the reset controller drives them. Its state
+  // flop puts one more cycle between the freeze and the core reset than the
+  // lead counted at the slice flops.
+  localparam int FREEZE_TO_RESET = RESET_FREEZE_LEAD + 1;
+  localparam int RESET_TO_THAW = RESET_FREEZE_TRAIL;
+
   typedef bit [15:0] addr_t;
 
   // Spec register offsets
@@ -1173,12 +1179,12 @@ package access_tb_pkg;
     // Warm reset as the reset sequencer gives it
     task automatic warm_reset(int hold_cycles);
       vif.guard_freeze = 1;
-      repeat (2) @(negedge vif.clk);
+      repeat (FREEZE_TO_RESET) @(negedge vif.clk);
       vif.rst_n = 0;
       model.warm_reset();
       repeat (hold_cycles) @(negedge vif.clk);
       vif.rst_n = 1;
-      repeat (4) @(negedge vif.clk);
+      repeat (RESET_TO_THAW) @(negedge vif.clk);
       vif.guard_freeze = 0;
     endtask
 
@@ -1876,14 +1882,14 @@ package access_tb_pkg;
 
       // First cycle after the internal reset, freeze still high
       vif.guard_freeze = 1;
-      repeat (2) @(negedge vif.clk);
+      repeat (FREEZE_TO_RESET) @(negedge vif.clk);
       vif.rst_n = 0;
       model.warm_reset();
       repeat (3) @(negedge vif.clk);
       fork
         begin
           vif.rst_n = 1;
-          repeat (4) @(negedge vif.clk);
+          repeat (RESET_TO_THAW) @(negedge vif.clk);
           vif.guard_freeze = 0;
         end
         apb_write_checked(A_TIMER_PERIOD, 32'hCAFE, 4'hF, "first cycle after rst_n", 1);
@@ -1892,19 +1898,19 @@ package access_tb_pkg;
 
       // First cycle after the freeze lifts
       vif.guard_freeze = 1;
-      repeat (2) @(negedge vif.clk);
+      repeat (FREEZE_TO_RESET) @(negedge vif.clk);
       vif.rst_n = 0;
       model.warm_reset();
       repeat (3) @(negedge vif.clk);
       vif.rst_n = 1;
-      repeat (4) @(negedge vif.clk);
+      repeat (RESET_TO_THAW) @(negedge vif.clk);
       vif.guard_freeze = 0;
       apb_read_checked(A_QUIESCE_TIMEOUT, "first cycle after freeze", 1);
       check(apb.last_waits == 2, "first access after freeze keeps its waits");
 
       // Reset ends while an APB write is already in its access phase
       vif.guard_freeze = 1;
-      repeat (2) @(negedge vif.clk);
+      repeat (FREEZE_TO_RESET) @(negedge vif.clk);
       vif.rst_n = 0;
       model.warm_reset();
       repeat (2) @(negedge vif.clk);
@@ -1913,7 +1919,7 @@ package access_tb_pkg;
         begin
           repeat (3) @(negedge vif.clk);
           vif.rst_n = 1;
-          repeat (4) @(negedge vif.clk);
+          repeat (RESET_TO_THAW) @(negedge vif.clk);
           vif.guard_freeze = 0;
         end
       join
@@ -1921,7 +1927,7 @@ package access_tb_pkg;
 
       // TAP during reset reports core in reset and has no effect
       vif.guard_freeze = 1;
-      repeat (2) @(negedge vif.clk);
+      repeat (FREEZE_TO_RESET) @(negedge vif.clk);
       vif.rst_n = 0;
       model.warm_reset();
       tap.idle(4);
@@ -1931,7 +1937,7 @@ package access_tb_pkg;
       check(shifted[0] && shifted[1] && shifted[2] && !shifted[3], $sformatf(
             "TAP update in reset completes with error, status %b", shifted[3:0]));
       vif.rst_n = 1;
-      repeat (4) @(negedge vif.clk);
+      repeat (RESET_TO_THAW) @(negedge vif.clk);
       vif.guard_freeze = 0;
       tap.idle(4);
       tap_read_checked(A_UPDATE_MASK, "TAP after rst_n");
@@ -2008,7 +2014,7 @@ package access_tb_pkg;
 
       // Assert the reset with tck low in Update-DR, then send the update
       vif.guard_freeze = 1;
-      repeat (2) @(negedge vif.clk);
+      repeat (FREEZE_TO_RESET) @(negedge vif.clk);
       vif.rst_n = 0;
       model.warm_reset();
       tap.clock(0, 0, unused_tdo);
@@ -2022,7 +2028,7 @@ package access_tb_pkg;
       // Release the reset; the refused write must not land afterwards
       repeat (20) @(negedge vif.clk);
       vif.rst_n = 1;
-      repeat (4) @(negedge vif.clk);
+      repeat (RESET_TO_THAW) @(negedge vif.clk);
       vif.guard_freeze = 0;
       tap.idle(4);
       tap.dr_scan(64'h0, 50, shifted);
@@ -2057,7 +2063,7 @@ package access_tb_pkg;
 
       // Freeze and reset the core, then shift a write and park in Exit1-DR
       vif.guard_freeze = 1;
-      repeat (2) @(negedge vif.clk);
+      repeat (FREEZE_TO_RESET) @(negedge vif.clk);
       vif.rst_n = 0;
       model.warm_reset();
       shift_value = {32'h1357_9BDF, A_HOLD_LIMIT, 2'd2};
@@ -2071,7 +2077,7 @@ package access_tb_pkg;
       // Release and unfreeze with tck stopped
       repeat (20) @(negedge vif.clk);
       vif.rst_n = 1;
-      repeat (4) @(negedge vif.clk);
+      repeat (RESET_TO_THAW) @(negedge vif.clk);
       vif.guard_freeze = 0;
       repeat (4) @(negedge vif.clk);
 
@@ -2229,13 +2235,13 @@ package access_tb_pkg;
           wait (setup_driven);
           repeat (offset) @(negedge vif.clk);
           vif.guard_freeze = 1;
-          repeat (2) @(negedge vif.clk);
+          repeat (FREEZE_TO_RESET) @(negedge vif.clk);
           vif.rst_n = 0;
           reset_phase = 1;
           repeat (4) @(negedge vif.clk);
           vif.rst_n = 1;
           reset_phase = 2;
-          repeat (4) @(negedge vif.clk);
+          repeat (RESET_TO_THAW) @(negedge vif.clk);
           vif.guard_freeze = 0;
         end
       join
