@@ -6,6 +6,9 @@ module blh_diag_record_tb;
 
   localparam int unsigned P = NUM_PARTITIONS;
 
+  // A run takes about 24,000 cycles, so a stuck record path stops here
+  localparam longint unsigned CYCLE_LIMIT = 200_000;
+
   logic clk;
   logic rst_n;
 
@@ -134,6 +137,11 @@ module blh_diag_record_tb;
   // last one has come back through both unit ports.
   always @(posedge clk) begin
     cycle++;
+    if (cycle == CYCLE_LIMIT) begin
+      $display("FAIL: diag record path test, watchdog after %0d cycles, %0d errors", cycle,
+               errors);
+      $fatal(1, "record path test stopped by its cycle watchdog");
+    end
     if (log_pop) begin
       logged.push_back(log_seen.record);
     end
