@@ -23,9 +23,9 @@ class sched_rerequest_case;
 
   // Abort FIRST twice so that its second cancel waits behind the end of the
   // first, then request it again from two classes, the second class gap
-  // cycles after the first. A safety-manager request reaches the scheduler
-  // one cycle after the port, so it is driven a cycle early. FIRST must come
-  // out of it with the better class.
+  // cycles after the first. Commands and safety-manager requests each pass one
+  // input flop, so both are driven in the cycle they are meant to meet. FIRST
+  // must come out of it with the better class.
   task cancel_and_request(bit sm_first, int unsigned gap);
     blh_sw_cmd_t command[8];
     logic [P-1:0] sm_request[8];
@@ -40,11 +40,11 @@ class sched_rerequest_case;
     command[2].abort_run[FIRST] = 1'b1;
     late = 3 + gap;
     if (sm_first) begin
-      sm_request[2][FIRST] = 1'b1;
+      sm_request[3][FIRST] = 1'b1;
       command[late].start[FIRST] = 1'b1;
     end else begin
       command[3].start[FIRST]   = 1'b1;
-      sm_request[late-1][FIRST] = 1'b1;
+      sm_request[late][FIRST] = 1'b1;
     end
 
     test.sw_start(P'(1) << FIRST);
