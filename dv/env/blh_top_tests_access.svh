@@ -9,9 +9,11 @@ task dispatch_access(output bit handled);
   endcase
 endtask
 
-// Cycles by which an abort must precede sm_done to give ABORTED
-localparam int unsigned SM_ABORT_LEAD = (PARTS > 4) ? 10 : 8;
-localparam int unsigned CMD_ABORT_LEAD = (PARTS > 4) ? 9 : 7;
+// Cycles by which an abort must precede sm_done to give ABORTED, as the
+// interface specification gives them under Aborts. A CMD_ABORT write counts
+// from the cycle of its completion and has the same figure as sm_abort.
+localparam int unsigned SM_ABORT_LEAD = (PARTS > 4) ? 11 : 9;
+localparam int unsigned CMD_ABORT_LEAD = SM_ABORT_LEAD;
 localparam int unsigned DEADLINE_LIMIT = 20_000;
 
 // Cycles of one late-abort run, all sampled just after a falling edge
