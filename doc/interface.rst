@@ -92,10 +92,12 @@ While the internal warm reset is asserted, ``sm_done``, ``sm_fault_valid``,
 beat in the frozen cycles before the internal reset is the last one of that
 run. A fault report that has not been taken is kept through the reset and
 offered again after it (see `Fault reports`_).
-``sm_test_req`` and ``sm_abort`` are not sampled while the
-internal warm reset is asserted. A request or abort that is high only at the
-first two rising edges of ``clk`` after ``rst_n`` rises is therefore lost,
-and one that is still high at the fourth edge is taken.
+``sm_test_req`` and ``sm_abort`` are not sampled while the internal warm
+reset is asserted. Counting as the first the first rising edge of ``clk`` at
+which ``rst_n`` is sampled high, the internal reset of the central units
+lifts after the third edge. A request or abort that is high only at the
+first three edges is therefore lost, and one that is high at the fourth edge
+is taken.
 
 Every run end gives ``sm_done`` exactly once, also when a warm reset meets
 it. A run end whose ``sm_done`` comes before the cycle in which the internal

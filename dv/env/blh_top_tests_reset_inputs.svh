@@ -9,9 +9,9 @@ task dispatch_reset_inputs(output bit handled);
   endcase
 endtask
 
-// Rising clk edges after rst_n rises that always fall in the internal warm
-// reset, and the first edge that never does
-localparam int unsigned SM_EDGES_IN_RESET = 2;
+// Rising clk edges, from the first that samples rst_n high, that fall in the
+// internal warm reset, and the first edge after it
+localparam int unsigned SM_EDGES_IN_RESET = 3;
 localparam int unsigned SM_FIRST_LIVE_EDGE = 4;
 
 bit sm_quiesce_watch_on;
