@@ -860,7 +860,11 @@ access off, after which the same waits apply.
 A warm reset never splits a transfer. The register file takes no transfer
 from the cycle the guard freezes until it thaws, and a transfer is either
 carried out and completed before the internal reset or carried out once after
-it:
+it. Counting as the first the first rising edge of ``clk`` at which ``rst_n``
+is sampled low, the guard freezes after the third edge. A transfer that finds
+the register file free is taken at the end of its first access cycle, so one
+whose first access cycle ends at the third edge or earlier is taken before
+the freeze. The two cases are:
 
 * A transfer that the register file took before the freeze completes with
   its normal waits in the frozen cycles before the internal reset asserts.

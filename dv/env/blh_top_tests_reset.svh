@@ -877,8 +877,11 @@ task reset_warm_short();
   warm_assert();
   env.wait_cycles(1);
   warm_release();
+  // The read's first access cycle ends at the third edge that samples rst_n
+  // low, before the guard freezes, so it returns the budget from before the
+  // reset with its normal waits
   fork
-    apb_first_read(blh_top_regs::BUDGET, 32'hFFFF, "a one-cycle rst_n", 5, 12);
+    apb_first_read(blh_top_regs::BUDGET, 32'd200, "a one-cycle rst_n", 2, 2);
     begin
       pin_update();
       pin_regacc_status(rdata, error, core_in_reset);
@@ -891,6 +894,7 @@ task reset_warm_short();
     end
   join
   wait (freeze_watch_done);
+  env.apb.read_check(blh_top_regs::BUDGET, 32'hFFFF, '1, "BUDGET after the one-cycle reset");
   env.apb.read_check(blh_top_regs::HOLD_LIMIT, error ? 32'hFFFF_FFFF : 32'h0000_5151, '1,
                      "HOLD_LIMIT after the TAP write at the one-cycle reset");
   env.apb.write(blh_top_regs::HOLD_LIMIT, 32'hFFFF_FFFF);
