@@ -186,7 +186,11 @@ the others against their unit or slice test.
 Since that run, M37 and M40 have been proved equivalent with eqy, and M86 and
 M103 are killed by new tests (`reset_warm_sm_inputs` and the scheduler unit
 test's re-request case). Each of the four was judged alone with
-`scripts/mutants.py run --only`, with its test passing unmutated.
+`scripts/mutants.py run --only`, with its test passing unmutated. The rows
+M106 to M110, judged the same way after the unit port registers, give M106,
+M107 and M109 killed and M108 and M110 surviving. M109 hung the record path
+test until the wall-clock limit, and the test's cycle watchdog now stops it
+as a failure after 200,000 cycles.
 
 Every surviving or unjudged row is named in `KNOWN_SURVIVORS`, so
 `make mutants` reports it without failing. The mutant runs empty the
@@ -435,9 +439,6 @@ synthesized netlist match the RTL run cycle for cycle in both tests.
   that an access cut by a TAP reset is carried out once rather than
   duplicated or completed early. The TAP controller itself still resets on
   `trst_n`.
-- The figures of 9 (small) and 11 (large) cycles by which a late `CMD_ABORT`
-  write must precede `sm_done` to give ABORTED are derived from the RTL and
-  not tested.
 - The specification does not yet say that a partition never raises
   `reset_done` without a request, which the release proof assumes, nor that
   the 64-cycle abort bound restarts when the guard thaws after a warm reset
