@@ -681,8 +681,13 @@ during that time stay pending.
 Budget
 ~~~~~~
 
-The counted sum never exceeds the enforced budget. An increase of ``BUDGET``
-is enforced at once. When ``BUDGET`` falls below the counted sum, runs are
+The counted sum never exceeds the enforced budget. A ``BUDGET`` write
+reaches the scheduler in step with ``sm_test_req``. The scheduler acts on
+the new value two cycles after the write completes (``PREADY`` high), at
+the same point as on a request that is high in the write's completion
+cycle. A request that is high only in earlier cycles can therefore be
+refused on the old value, and its ``sm_done`` with BUDGET can come after the
+write. An increase of ``BUDGET`` is enforced at once. When ``BUDGET`` falls below the counted sum, runs are
 held, lowest priority first, until the counted sum of the rest fits. A held
 run stops at its next shift cycle outside a capture window, within one
 capture window plus one shift period, and its cost leaves the counted sum

@@ -57,6 +57,9 @@ class blh_sched_world;
   // recover command (Timeouts)
   bit recover_due[];
   bit budget_ending[];
+
+  // A request merged into a pending bit that the DUT may already be refusing
+  bit request_behind[];
   longint unsigned run_cost[];
   int unsigned run_class[];
   longint unsigned hold_age[];
@@ -92,6 +95,7 @@ class blh_sched_world;
     recovering = new[parts];
     recover_due = new[parts];
     budget_ending = new[parts];
+    request_behind = new[parts];
     run_cost = new[parts];
     run_class = new[parts];
     hold_age = new[parts];
@@ -124,6 +128,7 @@ class blh_sched_world;
     copy.recovering = recovering;
     copy.recover_due = recover_due;
     copy.budget_ending = budget_ending;
+    copy.request_behind = request_behind;
     copy.run_cost = run_cost;
     copy.run_class = run_class;
     copy.hold_age = hold_age;
@@ -155,7 +160,8 @@ class blh_sched_world;
       faulted[p],
       recovering[p],
       recover_due[p],
-      budget_ending[p]
+      budget_ending[p],
+      request_behind[p]
     };
   endfunction
 
@@ -246,6 +252,7 @@ class blh_sched_world;
     int unsigned p = item.partition;
     case (item.kind)
       blh_sched_input::IN_REQUEST: begin
+        if (pending[p] && !running[p] && cost[p] > budget) request_behind[p] = 1;
         if (!pending[p] || item.value < pending_class[p]) pending_class[p] = int'(item.value);
         pending[p] = 1;
       end
@@ -267,7 +274,24 @@ class blh_sched_world;
           cancel_age[p] = 0;
         end
       end
-      blh_sched_input::IN_BUDGET: budget = item.value;
+      blh_sched_input::IN_BUDGET: begin
+        // One event may apply a request and a later budget raise together, so
+        // no tick sees the request under the old budget. The DUT may already
+        // have refused it on that budget, with the end still on its way, so
+        // keep a world in which the refusal was decided.
+        for (int unsigned q = 0; q < parts; q++) begin
+          if (pending[q] && !running[q] && cost[q] > budget && cost[q] <= item.value) begin
+            blh_sched_world refused = copy();
+            refused.pending[q] = 0;
+            refused.request_behind[q] = 0;
+            refused.refusable_age[q] = 0;
+            refused.budget = item.value;
+            extra.push_back(refused);
+            refusable_age[q] = 0;
+          end
+        end
+        budget = item.value;
+      end
       blh_sched_input::IN_COST: cost[p] = item.value;
       blh_sched_input::IN_PRIO: prio[p] = int'(item.value);
       blh_sched_input::IN_UPDATE_MASK: update_mask[p] = item.value[0];
@@ -317,6 +341,7 @@ class blh_sched_world;
 
   function void admit(int unsigned p);
     pending[p] = 0;
+    request_behind[p] = 0;
     running[p] = 1;
     started[p] = 0;
     held[p] = 0;
@@ -335,7 +360,7 @@ class blh_sched_world;
     bit refuse_due = 0;
     for (int unsigned p = 0; p < parts; p++) begin
       if (admit_error(p) == "") admit_due = 1;
-      if (pending[p] && !running[p] && !update_mask[p] && cost[p] > budget) begin
+      if (pending[p] && !running[p] && cost[p] > budget) begin
         refuse_due = 1;
         refusable_age[p] = 0;
       end else if (refusable_age[p] != '1) begin
@@ -459,6 +484,7 @@ class blh_sched_world;
       recover_due[p] = 0;
     end
     if (!admitted && result == 3) refusable_age[p] = '1;
+    request_behind[p] = 0;
     settle();
   endfunction
 endclass
@@ -726,13 +752,35 @@ class blh_sched_model;
       longint unsigned rest = combination;
       blh_sched_world variant[$];
       blh_sched_input keep[$];
+      bit take[];
       foreach (prefix[i]) begin
         prefix[i] = int'(rest % (stream_size[i] + 1));
         rest /= stream_size[i] + 1;
       end
+      take = new[world.unseen.size()];
+      foreach (world.unseen[j]) begin
+        take[j] = relevant[world.unseen[j].stream] && rank[j] < prefix[world.unseen[j].stream];
+      end
+
+      // A budget write reaches the DUT in step with the requests, so every
+      // request from an earlier cycle is seen before it, and with it the
+      // inputs ahead of that request in its own stream
+      foreach (world.unseen[j]) begin
+        if (take[j] && world.unseen[j].kind == blh_sched_input::IN_BUDGET) begin
+          foreach (world.unseen[i]) begin
+            if (world.unseen[i].kind == blh_sched_input::IN_REQUEST &&
+                world.unseen[i].cycle < world.unseen[j].cycle) begin
+              for (int unsigned k = 0; k <= i; k++) begin
+                if (world.unseen[k].stream == world.unseen[i].stream) take[k] = 1;
+              end
+            end
+          end
+        end
+      end
+
       variant.push_back(world.copy());
       foreach (world.unseen[j]) begin
-        if (relevant[world.unseen[j].stream] && rank[j] < prefix[world.unseen[j].stream]) begin
+        if (take[j]) begin
           blh_sched_world extra[$];
           foreach (variant[v]) variant[v].apply(world.unseen[j], extra);
           foreach (extra[e]) variant.push_back(extra[e]);
@@ -851,11 +899,14 @@ class blh_sched_model;
         OUT_BUDGET_ABORT: accepted[i].budget_ending[p] = 1;
         default: begin
           // A late refusal may have ended the requests before a newer one
-          // that now keeps p pending, so keep that outcome too
+          // that now keeps p pending, so keep that outcome too. Above the
+          // budget this holds only for a request that came while the
+          // refusal may already have been decided.
           if (!admitted && result == 3 && accepted[i].pending[p] &&
-              accepted[i].cost[p] <= accepted[i].budget) begin
+              (accepted[i].cost[p] <= accepted[i].budget || accepted[i].request_behind[p])) begin
             blh_sched_world kept = accepted[i].copy();
             kept.refusable_age[p] = '1;
+            kept.request_behind[p] = 0;
             late.push_back(kept);
           end
           accepted[i].finish(p, result, admitted);

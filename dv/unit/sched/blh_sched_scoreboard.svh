@@ -120,7 +120,7 @@ class sched_scoreboard;
   longint unsigned rsp_cycle[P];
   bit alt_aborted[P];
   bit abort_sent[P];
-  bit [7:0] over_history[P];
+  bit [63:0] over_history[P];
   bit end_expected[P];
   blh_result_e end_expected_result[P];
   longint unsigned end_deadline[P];
@@ -565,7 +565,9 @@ class sched_scoreboard;
         consume_request(p, last_abort[p], last_abort[p]);
       end else if (vif.diag_end.result == RESULT_BUDGET) begin
         refusals[p]++;
-        if (over_history[p] == '0) begin
+        // Ends leave one a cycle, so a refusal waits behind the ends before it
+        if ((over_history[p] & ((64'(1) << (8 + (end_streak < 56 ? end_streak : 56))) - 1)) == '0)
+        begin
           fail($sformatf("partition %0d refused within the budget", p));
         end
         consume_request(p, cycle - 3 - end_streak, cycle - 3);
@@ -789,7 +791,7 @@ class sched_scoreboard;
     end
 
     for (int unsigned p = 0; p < P; p++) begin
-      over_history[p] = {over_history[p][6:0], BUDGET_W'(cfg.cost[p]) > cfg.budget};
+      over_history[p] = {over_history[p][62:0], BUDGET_W'(cfg.cost[p]) > cfg.budget};
     end
     cfg_prev = cfg;
     report_prev = vif.report_pending;
