@@ -413,21 +413,12 @@ synthesized netlist match the RTL run cycle for cycle in both tests.
   last run and were tried once. They are listed in `KNOWN_SURVIVORS`, which
   counts fourteen rows with M69, against the requirement of at most two
   waivers.
-- The scheduler unit test fails in the large build since the unit port
-  registers (`make test-sched-large`, seed 1). At cycle 34108 every state of
-  its model holds partition 10 pending and rejects the admission of
-  partition 9, while the scheduler had already ended partition 10's request
-  with a budget refusal decided on the budget of a few cycles before. Seeds
-  2 and 5 fail as well, with a refusal that the scoreboard finds within the
-  budget, and seeds 3 and 4 pass. Before the change seed 1 passed, and seeds
-  2 and 5 failed the same refusal check (partition 10 at cycle 36684 and
-  partition 5 at cycle 36740). The small build passes. In the seed 1 case
-  the model still holds partition 10's request of cycle 34079 as unseen
-  when the refusal shows, and every state that applies it before the
-  refusal does so with the raised budget, under which the refusal is
-  illegal. The scheduler had taken that request and refused it on the
-  budget before the raise. Whether the model should allow this has not been
-  settled.
+- The scheduler unit test (`make test-sched-large`) passes seeds 1 to 4 in
+  the large build and fails seed 5, where the model needs more than its cap
+  of 8,192 states at cycle 36353. Dropping a state fails the test, so the
+  cap limits the model's capacity and is not a check threshold. The states
+  multiply where budget writes, refusals and requests of a passed-over
+  partition meet within a few cycles. The small build passes seeds 1 to 5.
 - An APB transfer that has not completed when the guard freezes for a warm
   reset is carried out again after the reset. A write granted in the last
   cycle before the freeze therefore takes effect twice, and a repeated table
