@@ -419,7 +419,10 @@ module blh_gls_tb;
               "%0t ERROR cycle %0d after rst_n fell: sm_done %b sm_fault_valid %b irq %b ate_out_valid %b ate_in_ready %b",
               $time, cycle - watch_fall, sm_done, sm_fault_valid, irq, ate_out_valid, ate_in_ready);
         end
-        if (PSEL && PENABLE && PREADY !== 1'b0) begin
+        // A transfer taken before the freeze may still complete in the
+        // frozen cycles ahead of the internal reset, so PREADY is checked
+        // from the reset cycle on.
+        if (cycle >= watch_fall + 5 && PSEL && PENABLE && PREADY !== 1'b0) begin
           error_count();
           $display("%0t ERROR PREADY %b %0d cycles after rst_n fell", $time, PREADY,
                    cycle - watch_fall);
@@ -1078,6 +1081,7 @@ module blh_gls_tb;
     integer p;
     integer count;
     reg [31:0] rdata;
+    reg [63:0] setup_cycle;
     reg error;
     reg seen;
     begin
@@ -1120,16 +1124,34 @@ module blh_gls_tb;
       freeze_rise = cycle;
       freeze_rose = 1'b1;
 
-      // Read in the first cycle after the reset ends
+      // Read in the first cycle after the reset ends. Its setup phase comes
+      // before the freeze, so it completes with its normal waits ahead of the
+      // internal reset and returns the budget written before it (interface
+      // specification, Register access).
       apb_transfer(1'b0, REG_BUDGET, 32'h0, 4'h0, 1'b1, rdata, error);
       $display(
           "%0t APB read in the first cycle after the one-cycle rst_n: %0d wait states, data %h",
           $time, apb_waits, rdata);
-      check_value("APB first read after a one-cycle rst_n", rdata, 32'hFFFF);
+      check_value("APB first read after a one-cycle rst_n", rdata, 32'd200);
       check_value("APB first read PSLVERR", error, 0);
-      if (apb_waits < 5 || apb_waits > 12) begin
+      check_value("APB first read wait states", apb_waits, 2);
+
+      // Read again at once, set up in the internal reset cycle. The register
+      // file takes it as the guard thaws and answers two cycles later. The
+      // internal reset lasts one cycle or two, the slices leave it two cycles
+      // after the central units and thaw four cycles after that (Warm reset),
+      // so PREADY comes 9 or 10 cycles after the setup cycle.
+      setup_cycle = cycle;
+      apb_transfer(1'b0, REG_BUDGET, 32'h0, 4'h0, 1'b1, rdata, error);
+      $display("%0t APB read set up %0d cycles after rst_n fell: %0d wait states, data %h", $time,
+               setup_cycle - watch_fall, apb_waits, rdata);
+      check_value("APB read setup cycle after rst_n fell", setup_cycle - watch_fall, 5);
+      check_value("APB read after the thaw", rdata, 32'hFFFF);
+      check_value("APB read after the thaw PSLVERR", error, 0);
+      if (apb_waits < 8 || apb_waits > 9) begin
         error_count();
-        $display("%0t ERROR APB first read: %0d wait states, expected 5 to 12", $time, apb_waits);
+        $display("%0t ERROR APB read after the thaw: %0d wait states, expected 8 or 9", $time,
+                 apb_waits);
       end
 
       // Follow the recovery to RECOVERED and its fault report
