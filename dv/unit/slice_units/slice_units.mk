@@ -27,6 +27,7 @@ SLICE_UNITS_SRC = rtl/blh_pkg.sv \
 	rtl/chk/blh_common_binds.sv \
 	rtl/chk/blh_slice_chk.sv \
 	rtl/chk/blh_slice_reset_chk.sv \
+	rtl/chk/blh_pat_drain_chk.sv \
 	rtl/chk/blh_slice_binds.sv
 
 # Reference model and shared plumbing of the testbenches

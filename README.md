@@ -73,6 +73,15 @@ through reset, while the other partitions keep running.
   own reset synchronizers. The round trip between a central unit and a slice
   is `FABRIC_ROUND_TRIP` in `blh_pkg` (4 cycles small, 6 large), and every
   window that depends on it is derived from it.
+- Every central unit registers each input that comes from another central
+  unit (`UNIT_PORT_STAGES`), so the large central units can be laid out as
+  blocks cut only between flops. The snapshot request is held until Access
+  shows it taken, and table reads and fail records cross the fabric against
+  credits.
+- A warm reset loses no transfer and no report. An APB transfer taken before
+  the guard freezes completes, and any other waits and is carried out once
+  after the thaw. A run end met by the reset and a fault report not yet
+  taken are kept and sent after it.
 
 `doc/interface.rst` specifies the ports, registers and protocols, and
 `sw/blh_regs.h` is the register header. `doc/design_review.rst` lists the
@@ -86,7 +95,7 @@ gate-level run.
 |---|---|
 | `rtl/` | SystemVerilog RTL, build packages and `.f` file lists |
 | `dv/` | Reference model, testbench models, unit, slice and top-level tests, formal harnesses, coverage and mutant tables |
-| `doc/` | Interface specification, design review, formal proofs and coverage |
+| `doc/` | Interface specification, design review, formal proofs, coverage and the gate-level run |
 | `syn/` | OpenROAD flow configurations and constraints, whole design and per block |
 | `sw/` | Register header |
 
@@ -158,9 +167,10 @@ of its covers. The formal build has two partitions of 32 chains of 4 flops
 | Partition isolation | slice with the reset controller, any constant partition index, formal build | proved, k-induction of length 20 |
 | Return to mission mode only through a complete reset handshake, freeze margins at the slice flops | slice with the reset controller, formal build | proved, PDR |
 | Bounded abort, handshake timeouts release the slot | sequencer, guard and reset control; whole slice with timeouts of 0 to 5 | proved, PDR |
+| No MISR result in flight when the pattern sequencer drains | slice with the reset controller, formal and small builds | proved, PDR |
 | Budget, running sums, release after a trusted stopped report | scheduler, small build | proved, k-induction of length 6 |
-| Snapshot atomicity | Access, small build | bounded to depth 10, induction not closed since the unit port registers |
-| APB4 rules, no access in reset, one landing per write | Access with reset control, large build | proved, k-induction of length 6 |
+| Snapshot atomicity | Access, small build | proved, k-induction of length 4 |
+| APB4 rules, no access in reset, one landing per transfer across warm resets | Access with reset control, large build | proved, k-induction of length 6 |
 | One core access per TAP update | TAP bridge with reset control, large build | proved, k-induction of length 24 |
 | FIFO order and bounds, round-robin fairness, fail-log order and drop count | `blh_fifo` (16 x 149 bits), `blh_rr_arb` (16), Diag (large build) | proved, k-induction of length 3, 2 and 4 |
 
