@@ -154,7 +154,7 @@ COVERAGE_KNOWN_MISSES ?=
 coverage_name = $(firstword $(subst :, ,$(1)))
 coverage_build = $(or $(word 2,$(subst :, ,$(1))),small)
 coverage_top_dats = $(foreach test,$(TOP_TESTS),$(TOP_OUT)/$(1)/$(test)/coverage.dat)
-coverage_slice_dats = $(foreach test,$(SLICE_TESTS),$(SLICE_OUT)/$(1)/coverage/$(test).dat)
+coverage_slice_dats = $(foreach test,$(if $(filter large,$(1)),$(filter-out $(SLICE_SMALL_ONLY),$(SLICE_TESTS)),$(SLICE_TESTS)),$(SLICE_OUT)/$(1)/coverage/$(test).dat)
 coverage_dats = $(call coverage_top_dats,$(1)) $(call coverage_slice_dats,$(1)) \
 	$(foreach test,$(SLICE_UNITS_TESTS),$(SLICE_UNITS_OUT)/$(1)/$(test)/coverage.dat) \
 	$(ACCESS_OUT)/coverage_$(1).dat \

@@ -819,7 +819,7 @@ task meet_abort_at_end(blh_top_run run, blh_top_run rival_run, bit software_firs
                        int unsigned lead, int unsigned request_at);
   int unsigned order[$];
   int unsigned waited = 0;
-  int unsigned lead_limit = (PARTS > 4) ? 10 : 8;
+  int unsigned lead_limit = SM_ABORT_LEAD;
   longint unsigned raised = 0;
   longint unsigned aborted;
   longint unsigned ends[$];

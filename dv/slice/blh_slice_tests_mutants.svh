@@ -12,7 +12,8 @@ class blh_slice_mutant_tests extends blh_slice_tests;
     case (name)
       "tp_en_entry": tp_en_entry();
       "recovery_status": recovery_status();
-      "rerun_limit": rerun_limit();
+      "rerun_limit": rerun_limit_zero();
+      "rerun_limit_full": rerun_limit_full();
       "ate_mask_ahead": ate_mask_ahead();
       default: super.run(name, known);
     endcase
@@ -224,11 +225,6 @@ class blh_slice_mutant_tests extends blh_slice_tests;
   // ---------------------------------------------------------------------------
   // Rerun time limit at both ends of its range
   // ---------------------------------------------------------------------------
-
-  task rerun_limit();
-    rerun_limit_zero();
-    rerun_limit_full();
-  endtask
 
   // Check the end of a run whose rerun reached its limit
   function void check_overflow_done(blh_slice_run run, int unsigned normal_shifts);

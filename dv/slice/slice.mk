@@ -17,9 +17,13 @@ SHELL := /bin/bash
 SLICE_TESTS := bist_runs divider_ratios capture_pulses masks_weights_hold dr01_defect \
 	overhead abort_states warm_reset_states timeouts ate_run x_source hold_boundary \
 	depth_bist depth_overhead depth_abort depth_warm_reset depth_por abort_windows hold_at_start \
-	ate_short_chains tp_en_entry recovery_status rerun_limit ate_mask_ahead abort_start_faulted \
+	ate_short_chains tp_en_entry recovery_status rerun_limit rerun_limit_full ate_mask_ahead abort_start_faulted \
 	recovery_aborts
 SLICE_TEST ?= $(SLICE_TESTS)
+# Run in the small build only. rerun_limit_full waits out the largest rerun
+# limit, 16.8 million cycles, which takes about 20 minutes with coverage in the
+# large build, and the limit's timer has the same width in both builds.
+SLICE_SMALL_ONLY := rerun_limit_full
 SLICE_BUILDS ?= small large
 SLICE_SEED ?= 1
 SLICE_OUT ?= build/slice
@@ -50,6 +54,9 @@ test-slice: $(addprefix slice-sim-,$(SLICE_BUILDS))
 	@passed=0; failed=0; known=0; failures=""; \
 	for build in $(SLICE_BUILDS); do \
 	  for test in $(SLICE_TEST); do \
+	    if [[ $$build == large && " $(SLICE_SMALL_ONLY) " == *" $$test "* ]]; then \
+	      echo "=== slice $$test ($$build build): small build only"; continue; \
+	    fi; \
 	    log=$(SLICE_OUT)/$$build/$$test.log; \
 	    mkdir -p $(SLICE_OUT)/$$build/coverage; rm -f $(SLICE_OUT)/$$build/coverage/$$test.dat; \
 	    echo "=== slice $$test ($$build build, seed $(SLICE_SEED))"; \

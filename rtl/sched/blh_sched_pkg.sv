@@ -32,7 +32,8 @@ package blh_sched_pkg;
   localparam int unsigned STATUS_WAIT_CYCLES = CENTRAL_ROUND_TRIP + 2;
   localparam int unsigned STATUS_WAIT_W = $clog2(STATUS_WAIT_CYCLES + 1);
 
-  // A fault report reaches Diag through its end input flop and comes back through ours
-  localparam int unsigned REPORT_LAG = 2 * UNIT_PORT_STAGES;
+  // A fault report reaches Diag through its end input flop, fills its slot in
+  // the cycle of sm_done and comes back through ours
+  localparam int unsigned REPORT_LAG = 2 * UNIT_PORT_STAGES + 1;
 
 endpackage

@@ -243,18 +243,19 @@ module blh_scheduler
       run_end[p] = slice_done[p] && started_q[p];
       end_sent[p] = end_out_q.valid && (end_out_q.partition == PART_W'(p));
       end_reported[p] = (end_sent[p] && end_out_q.admitted) ||
-          (run_end[p] && (fabric_sched_status_q[p].done.result != RESULT_PASS));
+          (slice_done[p] && (fabric_sched_status_q[p].done.result != RESULT_PASS));
       end_busy[p] = end_request_q[p] || end_sent[p];
       report_wait[p] = 1'b0;
       for (int unsigned stage = 0; stage < REPORT_LAG; stage++) begin
         report_wait[p] = report_wait[p] || end_recent_q[stage][p];
       end
-      admit_blocked[p] = end_busy[p] || report_wait[p];
+      admit_blocked[p] = end_busy[p] || report_wait[p] || end_reported[p];
     end
   end
 
   // Admit or recover no partition after a run end that Diag reports until
-  // that report has come back through both unit ports
+  // that report has come back through both unit ports. A recovery's end and
+  // an end kept through a warm reset count too, although no run was started.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       end_recent_q <= '0;

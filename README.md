@@ -281,23 +281,48 @@ one-period maximum delay with no hold check on the bundled data between
 
 Set `FLOW_HOME` to the flow's `flow` folder. Results go to `build/pnr/`.
 
-The small slice is the only block laid out so far, and it was laid out
-from the RTL before the slice's boundary flops and partition-index port
-(with the partition index fixed at 0). Its first run (M2 to M7, 45%
-utilization, hold repaired without margin) missed hold at BC by 32.9 ps at
-the slice outputs. The second run, with the configuration as committed,
-meets every target.
+The layouts below were made from the RTL before the unit port registers,
+the APB freeze change and the kept run end, with the partition index on its
+port and the slice boundary flops in place. The RTL of this release has not
+been laid out.
 
-| Small slice, second run (`make pnr-slice-small`, `make pnr-report`) | WC | BC |
+The small slice meets every target. Its earlier runs, on the RTL before the
+boundary flops, missed BC hold by 32.9 ps at the slice outputs and then met
+every target after hold was repaired with margin.
+
+| Small slice (`make pnr-slice-small`, `make pnr-report`) | WC | BC |
 |---|---|---|
-| `clk` setup WNS / TNS | +31.2 ps / 0 | +316.6 ps / 0 |
-| `clk` hold WNS / TNS | +79.9 ps / 0 | +6.2 ps / 0 |
-| Power | 5.36 mW | 8.58 mW |
+| `clk` setup WNS / TNS | +259.4 ps / 0 | +623.3 ps / 0 |
+| `clk` hold WNS / TNS | +81.7 ps / 0 | +1.2 ps / 0 |
+| Power | 6.09 mW | 9.76 mW |
 
-The block has 21,952 cells in 2,876 um2 (46.8% utilization), no router DRC
-violation and no unrouted net. Each run took about 75 minutes and 6.5 GB on
-four threads. The large
-blocks were synthesized by the flow but not laid out.
+The block has 27,044 cells in 3,634 um2 (46.2% utilization), no router DRC
+violation and no unrouted net.
+
+The small top (`make pnr-small`) did not complete. In its first run the SDC
+gave the top's clock insertion as 250 ps, about 450 ps short of the real
+tree, so hold repair put 7,005 buffers on the input ports and the slice
+pins, and detailed placement in CTS failed on 498 of them (DPL-0036). The
+second run, with the insertion set to 700 ps as committed, needed 738 hold
+buffers and failed the same way on two of them. After timing repair in CTS
+it stood at a setup WNS of -75.3 ps (at a TAP bridge request flop) and a hold WNS of -50.1 ps (at the `irq` output) at WC, so it would
+not have met its targets after routing either.
+
+The large slice was routed on its third run. The first two were stopped by
+the machine's out-of-memory killer in detailed routing (at 8.4 GB and
+11.6 GB) while other jobs shared the 24 GB, and the third resumed from the
+second's global route. It misses hold at BC by 2.7 ps.
+
+| Large slice (`make pnr-slice-large`, `make pnr-report`) | WC | BC |
+|---|---|---|
+| `clk` setup WNS / TNS | +202.3 ps / 0 | +562.3 ps / 0 |
+| `clk` hold WNS / TNS | +81.9 ps / 0 | -2.7 ps / -6.5 ps |
+| Power | 8.35 mW | 13.30 mW |
+
+The block has 40,315 cells in 5,264 um2 (47.2% utilization), no router DRC
+violation and no unrouted net. No large central block was laid out. A run of
+`blh_scheduler` was stopped in detailed routing to leave memory for the
+large slice and the test command.
 
 | Large block (`make synth-central-large`) | Cells after synthesis | Port bits between blocks that are not flop-to-port |
 |---|---|---|
@@ -307,8 +332,7 @@ blocks were synthesized by the flow but not laid out.
 | `blh_diag` | 21,100 | 0 |
 | `blh_scheduler` | 13,675 | 0 |
 
-The slice figure is from the RTL before the unit port registers, which do
-not touch the slice. `blh_access` is above the 50,000-cell limit, so
+The slice figure is from the RTL before the boundary flops. `blh_access` is above the 50,000-cell limit, so
 `make synth-central-large` fails on it.
 
 Whole-design timing was measured earlier from `make synth` and `make timing`
@@ -328,13 +352,14 @@ runs zero-delay, without SDF.
 
 | Netlist | `bist_e2e` | `reset_warm_short` | Measured by |
 |---|---|---|---|
-| RTL, Verilator, bound checkers on | pass, 1,808 cycles, seeds 1 to 8 | pass, 1,310 cycles, seeds 1 to 8 | `make gls-rtl-small SEED=<n>` |
-| Synthesized small build, 131,447 cells | pass in 264 s, control outputs known in all 1,798 cycles | pass in 201 s, known in all 1,300 cycles | `make synth-small`, `make gls-synth-small` |
-| Small top after synthesis (40,499 cells) with the routed slice macro (`6_final.v`) at every slice position | pass in 338 s, known in all 1,798 cycles | pass in 239 s, known in all 1,300 cycles | `make gls-small` with `GLS_NETLISTS` set to the top's `1_2_yosys.v` and the slice's `6_final.v` |
-| Routed small build | not run, no routed top netlist | not run | `make gls-small` |
+| RTL, Verilator, bound checkers on | pass, seeds 1 to 4 | pass, seeds 1 to 4 | `make gls-rtl-small SEED=<n>` |
+| Synthesized small build, 135,388 cells | pass in 304 s, control outputs known in all 1,821 cycles | pass in 198 s, known in all 1,319 cycles | `make synth-small`, `make gls-synth-small` |
+| Small top after synthesis (40,499 cells) with the routed slice macro at every slice position, both from the RTL before the unit port registers, with the testbench of that RTL | pass in 338 s, known in all 1,798 cycles | pass in 239 s, known in all 1,300 cycles | `make gls-small` with `GLS_NETLISTS` set to the top's `1_2_yosys.v` and the slice's `6_final.v` |
+| Routed small build | not run, the small top's layout did not complete | not run | `make gls-small` |
 
-With `+TRACE`, the control-port changes of the tested partition in the
-synthesized netlist match the RTL run cycle for cycle in both tests.
+On the RTL before the unit port registers, the control-port changes of the
+tested partition in the synthesized netlist matched the RTL run cycle for
+cycle in both tests (`+TRACE`). That comparison was not repeated.
 
 ## Known issues
 
