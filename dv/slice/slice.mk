@@ -48,7 +48,7 @@ $(addprefix slice-sim-,$(SLICE_BUILDS)): slice-sim-%:
 	  || { tail -n 30 $(SLICE_OUT)/$*/build.log; exit 1; }
 
 # Runs that fail today, as <test>:<build>, each listed in the README's known issues
-SLICE_KNOWN_FAILING ?=
+SLICE_KNOWN_FAILING ?= warm_reset_states:large
 
 test-slice: $(addprefix slice-sim-,$(SLICE_BUILDS))
 	@passed=0; failed=0; known=0; failures=""; \

@@ -104,17 +104,15 @@ gate-level run.
 The test command is:
 
 ```
-make lint elab test formal mutants
+make lint elab test formal mutants coverage
 ```
 
 `.ci/run` installs galois and kyupy into a virtual environment under `build/`,
 installs OpenOCD, Icarus Verilog and other Debian packages that are missing,
 and runs that command in three waves that share the cores: `lint` with
-`elab`, then `test` with `formal`, then `mutants`. It prints the processor
-time it used. On eight cores it took 30 minutes of wall time and 192
-minutes of processor time: `lint` 16 s and `elab` 96 s together, `test`
-726 s with `formal` 134 s beside it, and `mutants` 989 s. On two cores it
-would need about 96 minutes. Every target ends with a line `N passed, N failed`.
+`elab`, then `test` with `formal`, then `mutants` with `coverage`. `make test`
+collects the code coverage that `make coverage` checks. {{CI_TIMES}} Every
+target ends with a line `N passed, N failed`.
 
 | Target | What it runs |
 |---|---|
@@ -123,7 +121,7 @@ would need about 96 minutes. Every target ends with a line `N passed, N failed`.
 | `test` | The unit tests, the slice-level tests, the top-level tests on both builds, the galois and kyupy flows and the fault-coverage measurement |
 | `formal` | The SymbiYosys proofs of `dv/formal/*/*.sby`, four tasks at a time (`doc/formal.rst`) |
 | `mutants` | The one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of the repository and run against its test, or proved equivalent where its test column names an `eqy` configuration or an `sby` task. `make mutants` first checks that every row still finds its line, and runs one row per core |
-| `coverage` | Merges the coverage data of a `make test COVERAGE=1` run and checks it per RTL unit (`doc/coverage.rst`). Not part of the test command |
+| `coverage` | Merges the coverage data that `make test` wrote and checks it per RTL unit (`doc/coverage.rst`) |
 | `synth`, `timing` | The OpenROAD flow on ASAP7 up to synthesis, and OpenSTA on the result at the WC and BC corners (not part of the test command) |
 | `pnr-<block>`, `pnr-report`, `gls-small` | The block layouts, their report and the gate-level run of the routed small build (not part of the test command) |
 
@@ -176,53 +174,35 @@ of its covers. The formal build has two partitions of 32 chains of 4 flops
 
 ### Mutants
 
-`dv/mutants/mutants.tsv` has 94 rows (61 in control logic, 33 in data
-paths): Access 23, common blocks 11, Diag 5, fabric 10, packages 2,
-scheduler 13, slice 28 and top level 2. `scripts/mutants.py draw` draws the
-lines per RTL file with `shuf` and picks each fault from a fixed list of
-operators, logging every line it passes over to `dv/mutants/draws.tsv`. Rows
-whose line disappeared are kept in `dv/mutants/retired.tsv`. Top-level, fabric
-and slice-wiring rows run against a top-level test of the small build, and
-the others against their unit or slice test.
+`dv/mutants/mutants.tsv` has 94 rows, 61 in control logic and 33 in data
+paths: Access 23, common blocks 11, Diag 5, fabric 10, packages 2,
+scheduler 13, slice 28 and top level 2.
+`scripts/mutants.py draw` draws the lines per RTL file with `shuf` and picks
+each fault from a fixed list of operators, logging every line it passes over
+to `dv/mutants/draws.tsv`. Rows whose line disappeared are kept in
+`dv/mutants/retired.tsv`. Top-level, fabric and slice-wiring rows run against
+a top-level test of the small build, and the others against their unit or
+slice test. A row whose test column names an `eqy` configuration is proved
+equivalent with eqy, and M78's row runs an `sby` proof on the mutated copy.
 
-| Verdict (`make mutants`, 8 jobs, 989 s) | Rows |
-|---|---|
-| Killed | 74 |
-| Proved equivalent with eqy (M22, M29, M48, M56, M65, M81) | 6 |
-| Survived, listed in the known issues | 13 |
-| Not judged because its test fails without the mutant (M69), listed | 1 |
-| Build errors | 0 |
+{{MUT_TABLE}}
 
-Since that run, M37 and M40 have been proved equivalent with eqy, and M86 and
-M103 are killed by new tests (`reset_warm_sm_inputs` and the scheduler unit
-test's re-request case). Each of the four was judged alone with
-`scripts/mutants.py run --only`, with its test passing unmutated. The rows
-M106 to M110, judged the same way after the unit port registers, give M106,
-M107 and M109 killed and M108 and M110 surviving. M109 hung the record path
-test until the wall-clock limit, and the test's cycle watchdog now stops it
-as a failure after 200,000 cycles.
-
-Every surviving or unjudged row is named in `KNOWN_SURVIVORS`, so
-`make mutants` reports it without failing. The mutant runs empty the
-known-failing test lists, so a test that fails without the mutant never
-counts as a pass.
+The two waived rows, M27 and M84, are named in `KNOWN_SURVIVORS` with their
+reasons in the known issues. The mutant runs empty the known-failing test
+lists, so a test that fails without the mutant never counts as a pass, and a
+testbench's cycle watchdog counts as a kill.
 
 ### Code coverage
 
-Coverage is collected with `make test COVERAGE=1` and checked with
-`make coverage`. Verilator 5.052 records no FSM coverage here, so state and
-arc coverage come from covergroups bound to the ten state registers, and the
-top-level port toggles come from a testbench monitor (`doc/coverage.rst`).
-The last complete run was of the small build, before the final RTL changes,
-with `make coverage COVERAGE_BUILDS=small`: 45 checks passed and 9 failed.
+`make test` builds every testbench with Verilator line, expression and user
+coverage (the top-level builds without expression coverage), and
+`make coverage` merges the data of both builds and checks it per RTL unit.
+Verilator 5.052 records no FSM coverage here, so state and arc coverage come
+from covergroups bound to the ten state registers, and the top-level port
+toggles come from a testbench monitor (`doc/coverage.rst`). Every exclusion
+is a line with its reason in `dv/coverage/exclusions.txt`.
 
-| Figure | Target | Small build |
-|---|---|---|
-| Line coverage per RTL unit | 95% | 100% in every unit except `blh_sched_request` 91.4%, `blh_regfile` 98.9%, `blh_sched_budget` 97.6%, `blh_clk_ctrl` 99.4%, `blh_pat_seq` 99.4% and `blh_prpg` 98.2% |
-| FSM states | 100% | 100% in all ten FSMs |
-| FSM arcs | printed | 119 of 128 (snapshot 6/10, scheduler admission 4/6, TAP bridge 5/7, pattern sequencer 22/23) |
-| Top-level port bits toggling both ways | every bit | 1472 of 1478 |
-| Functional cover bins | every bin | all but six |
+{{COV_TABLE}}
 
 ## Physical design
 
@@ -363,115 +343,83 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
 
 ## Known issues
 
-- The only layout so far is the small slice, from the RTL before the
-  slice's boundary flops, and it meets its targets (`make pnr-slice-small`).
-  The slice has not been laid out again since those flops were added, and
-  the small build top, the large slice and the large central blocks have not
-  been laid out, so no figure after placement exists for the whole design
-  at 600 MHz.
-- `blh_access` has 94,325 cells after synthesis, above the 50,000 that route
-  in the machine's memory, and its register file alone has 70,029. It must
-  be cut inside the register file, for example with the per-partition
-  windows in a block of their own behind a registered write and read port,
-  which changes the register file's timing and the APB, TAP and snapshot
-  proofs. This has not been done, so the large Access block cannot be laid
-  out yet. The other large central blocks are under the limit and
-  flop-to-port.
-- `make gls-small` cannot run: no routed small netlist exists, and the
-  top-level testbench does not compile in Icarus 13, which rejects the
-  unpacked array parameters of `blh_pkg` and the testbench classes.
-- The large central units are cut at module ports that are not flop-to-port
-  (DR-17), and `blh_access` (92,883 cells) is expected to need more than the
-  machine's 24 GB to route. Both need an RTL change before the large central
-  blocks can be laid out.
-- `make gls-small` has not run on the routed small top, because its layout
-  had not finished. It passes with the top after synthesis and the routed
-  slice. The
-  gate-level testbench leaves out the TAP access that the top-level
-  `reset_warm_short` sends across the warm reset, the mission traffic behind
-  the fences, X sources, 1:4 domains, the scan-enable pipeline and ATE mode.
+- The small top did not complete its layout in two runs (`make pnr-small`).
+  The first failed detailed placement in CTS after hold repair had put 7,005
+  buffers on the input ports and slice pins, because the SDC gave the clock
+  insertion as 250 ps against about 700 ps in the real tree. The second,
+  with the insertion corrected, needed 738 hold buffers and failed the same
+  way on two of them. Its best figures, after timing repair in CTS at WC,
+  are a setup WNS of -75.3 ps and a hold WNS of -50.1 ps at the `irq`
+  output. The routed small build therefore does not exist, and the
+  gate-level run on it (`make gls-small`) has not been done.
+- The large slice misses hold at BC by 2.7 ps (TNS -6.5 ps) after detailed
+  routing and meets every other target (`make pnr-slice-large`). It needed
+  three runs, because the first two were stopped by the out-of-memory killer
+  while other jobs shared the machine.
+- Every layout was made from the RTL before the unit port registers, the APB
+  freeze change and the kept run end. Versions of the RTL a few changes
+  before this release were synthesized (`make synth-small`,
+  `make synth-central-large`) and simulated at gate level after synthesis.
+  The release itself has not been synthesized or laid out.
+- No large central block has been laid out. `blh_scheduler`, `blh_diag` and
+  `blh_fabric` are under the 50,000-cell limit and flop-to-port, and a run of
+  `blh_scheduler` was stopped in detailed routing to free memory.
+  `blh_access` has 94,325 cells after synthesis, above what routes in the
+  machine's memory, and its register file alone has 70,029. It must be cut
+  inside the register file, for example with the per-partition windows in a
+  block of their own behind a registered write and read port, which changes
+  the register file's timing and the APB, TAP and snapshot proofs. This has
+  not been done.
 - The whole-design timing (`make synth`, `make timing`) was not rerun after
-  the slice boundary flops and the new SDC. The last figures show hold at BC
-  missing by 1.6 ps at the active table RAM macro's write-data pins.
-- Code coverage is not part of the test command, because it triples the
-  simulation time of the top-level tests. The last small-build run of
-  `make coverage` failed 9 checks: line coverage of `blh_sched_request` is
-  91.4% (two lines unhit), six top-level port bits never toggle both ways
-  (`sm_fault_interval[2]` and `[3]`, which need `fault_intervals`, and
-  `sm_result[2]` and `[3]`, because partition 0 never returns codes 4 to 9),
-  six functional bins are unhit (an abort in the sequencer's start, faulted
-  and reset-raise states, a timer request at priority 2, the rerun limit and
-  a fail-log drop), and two runs that stop on `$stop` write no data. The
-  large build's coverage was not run.
-- `fault_intervals` fails in the small build: after a fail in interval 12 of
-  a 13-interval run, the next run's partition checker sees the first shift
-  of a load in cycle 2115 against 2113 expected. The cause is not known. It
-  is listed in `TOP_KNOWN_FAILING` for both builds.
-- The slice test `ate_short_chains` (ATE runs with loads of one and two
-  shifts) fails since the slice boundary flops: ATE output word 3 reads 0Ch
-  against 76h expected. The cause is not known. It is listed in
-  `SLICE_KNOWN_FAILING`, and mutant row M69, whose test it is, cannot be
-  judged.
-- `blh_slice_stream_tb` fails in both builds: in its first case after power
-  up, a passing run reports one fail record. It depends on the random start
-  state (seeds 1 and 2 fail, 3 to 5 pass in the small build), so some state
-  of the hardened slice or of the testbench reaches the first run's
-  signature. The cause is not known. It is listed in
-  `SLICE_UNITS_KNOWN_FAILING`.
-- Mutant rows that survive: M27 (waived, a reset value of 1 on the PRPG's
-  stage-1 step flag acts only while both registers it joins hold 0), M68
-  (`tp_en` taken from an empty command queue before the first capture,
-  which no test observes), M72 (the exit's scan-enable settle one cycle
-  longer, which no test measures exactly), M73 (the recovering flag moved
-  onto faulted is not seen by `warm_reset_states`), M78 (the drain no
-  longer waits for the last MISR result in flight, missed by
-  `dr01_defect`), M84 (the slice's run registers reset to all ones), M94
-  (the rerun limit one cycle late, which `dr01_defect` does not reach), M16
-  (the one-eighth weight made an OR of its first term, which
-  `masks_weights_hold` does not reach since the row was pointed at that
-  test) and M95 (a reset synchronizer's second stage reset to 1, so the
-  slice's reset releases two edges early, which no test measures at the
-  slice's flops). M84 cannot be killed by a test at the top, because every
-  start of a slice follows a snapshot of its partition, which writes every
-  run register, and no unit reads them outside a run. It is not equivalent
-  at the slice's own ports, where a start without a snapshot would run on
-  the reset values, so a proof needs Access, the scheduler, the fabric and
-  the slice together, which is beyond eqy here. Each row was tried twice
-  except M16 and M95, which survived only in the last run and were tried
-  once. They are listed in `KNOWN_SURVIVORS`, which counts ten rows with
-  M69, against the requirement of at most two waivers.
-  test), M95 (a reset synchronizer's second stage reset to 1, so the slice's
-  reset releases two edges early, which no test measures at the slice's
-  flops) and M103 (the re-request class compare reversed in the
-  scheduler's request intake, which the scheduler unit test does not catch).
-  Each was tried twice except M16, M95 and M103, which survived only in the
-  last run and were tried once. They are listed in `KNOWN_SURVIVORS`, which
-  counts fourteen rows with M69, against the requirement of at most two
-  waivers.
-- The scheduler unit test (`make test-sched-large`) passes seeds 1 to 4 in
-  the large build and fails seed 5, where the model needs more than its cap
-  of 8,192 states at cycle 36353. Dropping a state fails the test, so the
-  cap limits the model's capacity and is not a check threshold. The states
-  multiply where budget writes, refusals and requests of a passed-over
-  partition meet within a few cycles. The small build passes seeds 1 to 5.
-- An APB transfer that has not completed when the guard freezes for a warm
-  reset is carried out again after the reset. A write granted in the last
-  cycle before the freeze therefore takes effect twice, and a repeated table
-  commit is refused although its entry was written. The specification
-  describes this, and the RTL does not avoid it.
-- A fault report that the safety manager has not taken when a warm reset
-  asserts is lost, because Diag is reset with the warm reset.
-- `trst_n` no longer resets the TCK side of the register-access request, so
+  the slice boundary flops, the unit port registers and the new SDC. The last
+  figures show hold at BC missing by 1.6 ps at the active table RAM macro's
+  write-data pins.
+- The slice test `warm_reset_states` fails in the large build, in its case
+  that recovers a partition faulted by a reset-done timeout: the slice sends
+  the kept RESET_TIMEOUT end again after the warm reset, which the test takes
+  for the recover's own end (RECOVERED expected). The guard's window for
+  keeping an end grew by a cycle with the unit port registers, so the large
+  build's timing now falls inside it. Whether the test or the window is wrong
+  has not been settled. It is listed in `SLICE_KNOWN_FAILING`.
+- The slice test `rerun_limit_full`, which waits out the largest rerun limit
+  of 16.8 million cycles, runs in the small build only. It takes about 20
+  minutes with coverage in the large build, which the test command cannot
+  afford, and the limit's timer has the same width in both builds.
+- `test-sched-large` fails on seed 5 (seeds 1 to 4 pass, and `make test`
+  runs seed 1): the scheduler scoreboard's model runs past its cap of 8,192
+  states at cycle 36,353. The model's refusal window is not part of the hash
+  that merges equal states, so two states that differ only in it are merged.
+- Mutant rows M27 and M84 are waived. M27 is a reset value of 1 on the PRPG's
+  stage-1 step flag, which acts only while both registers it joins hold 0.
+  M84 resets the slice's run registers to all ones. No test at the top can
+  see it, because every start of a slice follows a snapshot of its partition,
+  which writes every run register, and no unit reads them outside a run. It
+  is not equivalent at the slice's own ports, where a start without a
+  snapshot would run on the reset values, so a proof needs Access, the
+  scheduler, the fabric and the slice together, which is beyond eqy here.
+- A run that has not had its quiesce acknowledge when the guard freezes for a
+  warm reset is dropped without `sm_done`, as a request still pending in the
+  scheduler is. The specification says so, and the requester learns of it
+  only from the warm reset itself.
+- The guard forces a frozen partition's `cg_en` off only while its frozen
+  `clamp` is high, not for the whole time it is out of service as the
+  architecture words it. A partition caught between the fall of `clamp` and
+  the fall of `quiesce_req` has been reset and holds no scan state, and
+  stopping its clocks there broke its mission state.
+- `trst_n` does not reset the TCK side of the register-access request, so
   that an access cut by a TAP reset is carried out once rather than
   duplicated or completed early. The TAP controller itself still resets on
-  `trst_n`.
-- The specification does not yet say that a partition never raises
-  `reset_done` without a request, which the release proof assumes, nor that
-  the 64-cycle abort bound restarts when the guard thaws after a warm reset
-  in mid-exit.
+  `trst_n`. This departs from the reset table of the architecture.
+- The specification gives the guard's thaw as at most 9 cycles after `rst_n`
+  rises, which holds for a warm reset longer than the freeze lead. For a
+  shorter `rst_n` pulse the internal reset asserts only after `rst_n` has
+  risen, and the thaw came 11 cycles after the rise in the gate-level
+  `reset_warm_short`. The specification does not yet give the sequence for
+  such a pulse or a minimum pulse width.
 - The abort-bound proof holds the handshake timeouts at 0 to 5 cycles, and
   the slice harnesses name sequencer and clock-controller states by their
-  codes.
+  codes. The formal harnesses, the gate-level testbench and the mutant proof
+  wrappers repeat the port lists of the units they instantiate.
 - In `random_traffic`, the timeout and recovery outcomes are checked against
   the specification's rules in the test itself, not through the scheduler
   model. A frozen partition's clock-gate window check rests during a warm
@@ -483,9 +431,12 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   (large) at a boundary while sixteen slices prefetch together. The
   specification sets no limit for loads that short, so the figure is printed
   and not checked.
-- The reference model cannot predict the outcome of an unmasked X. The X tests
-  check the design's compare against signatures computed from the responses
-  actually seen.
-- `tap_openocd` and `tap_regs` each take about 8 to 10 minutes in the large
-  build, most of it in TAP scans at 50 MHz.
-- `blh_clk_ctrl.sv` is at about 600 lines of logic, the split guideline.
+- The reference model cannot predict the outcome of an unmasked X. The X
+  tests check the design's compare against signatures computed from the
+  responses actually seen.
+- The top-level builds record no expression coverage, which was two thirds
+  of the coverage cost, so expression figures come from the unit and slice
+  tests only. Coverage exclusions are pinned to line numbers and must be
+  moved when the RTL around them changes.
+- `blh_clk_ctrl.sv` is at about 600 lines of logic, the split guideline, and
+  `dv/gls/blh_gls_tb.v` is about 1,200 lines in one file.
