@@ -111,7 +111,12 @@ make lint elab test formal mutants coverage
 installs OpenOCD, Icarus Verilog and other Debian packages that are missing,
 and runs that command in three waves that share the cores: `lint` with
 `elab`, then `test` with `formal`, then `mutants` with `coverage`. `make test`
-collects the code coverage that `make coverage` checks. {{CI_TIMES}} Every
+collects the code coverage that `make coverage` checks. It prints the
+processor time it used. On eight cores the run of this release took 36
+minutes of wall time (2,150 s) and 256 minutes of processor time: `lint`
+14 s and `elab` 84 s together, `test` 1,047 s with `formal` 172 s beside it,
+and `mutants` 1,007 s with `coverage` 25 s. On two cores it would need
+about 128 minutes, beyond the 120 minutes at which CI stops. Every
 target ends with a line `N passed, N failed`.
 
 | Target | What it runs |
@@ -185,7 +190,12 @@ a top-level test of the small build, and the others against their unit or
 slice test. A row whose test column names an `eqy` configuration is proved
 equivalent with eqy, and M78's row runs an `sby` proof on the mutated copy.
 
-{{MUT_TABLE}}
+| Verdict (`make mutants`, 8 jobs, 1,007 s) | Rows |
+|---|---|
+| Killed | 81 |
+| Proved equivalent with eqy (M22, M29, M37, M40, M48, M56, M65, M81, M108, M110) or sby (M78) | 11 |
+| Survived, waived (M27, M84) | 2 |
+| Build errors | 0 |
 
 The two waived rows, M27 and M84, are named in `KNOWN_SURVIVORS` with their
 reasons in the known issues. The mutant runs empty the known-failing test
@@ -202,7 +212,18 @@ from covergroups bound to the ten state registers, and the top-level port
 toggles come from a testbench monitor (`doc/coverage.rst`). Every exclusion
 is a line with its reason in `dv/coverage/exclusions.txt`.
 
-{{COV_TABLE}}
+The figures below are from the `.ci/run` of this release (`make coverage`,
+51 checks passed, 0 failed), with the data of both builds merged.
+
+| Figure | Target | Result |
+|---|---|---|
+| Line coverage per RTL unit | 95% | 100% in every unit except `blh_regfile` 90/91, `blh_sched_budget` 41/42, `blh_clk_ctrl` 173/174, `blh_part_seq` 170/171 and `blh_pat_seq` 162/163 |
+| FSM states | 100% | 100% in all ten FSMs |
+| FSM arcs | printed | 116 of 124. Unhit are four arcs from the snapshot engine's states back to idle, two of the TAP bridge and two of the scheduler's admission |
+| Expression coverage (unit and slice runs) | printed | lowest `blh_regfile` 64.6%, `blh_fabric_ate` 76.2% and `blh_rr_arb` 85.0%, the rest 88.5% or more |
+| Top-level port bits toggling both ways | every bit | 17,578 of 17,578 (large), 1,478 of 1,478 (small) |
+| Functional cover points | every bin | 103 of 103 |
+| Exclusions | each with a reason | 6, of which 5 apply. The one at `blh_clk_ctrl.sv` line 326 matched nothing after that file changed |
 
 ## Physical design
 
@@ -385,6 +406,10 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   of 16.8 million cycles, runs in the small build only. It takes about 20
   minutes with coverage in the large build, which the test command cannot
   afford, and the limit's timer has the same width in both builds.
+- `.ci/run` used 256 minutes of processor time on eight cores, so on two
+  cores it would need about 128 minutes, over the 120 minutes at which CI
+  stops. The coverage now collected by `make test` and the new tests added
+  most of the growth from 192 minutes.
 - `test-sched-large` fails on seed 5 (seeds 1 to 4 pass, and `make test`
   runs seed 1): the scheduler scoreboard's model runs past its cap of 8,192
   states at cycle 36,353. The model's refusal window is not part of the hash
