@@ -43,8 +43,7 @@ foreach net [$block getNets] {
 }
 puts $channel "unrouted $unrouted"
 
-# Sum setup and hold slack per corner and closing clock. A port clock
-# counts as the clock it stands for.
+# Sum setup and hold slack per corner and closing clock
 foreach scene $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     array unset worst
@@ -53,7 +52,6 @@ foreach scene $::env(CORNERS) {
     foreach path [find_timing_paths -path_delay $delay -scenes $scene \
                     -group_path_count 10000000 -endpoint_path_count 1] {
       set clock [get_name [get_property $path endpoint_clock]]
-      regsub {_port$} $clock {} clock
       set slack [get_property $path slack]
       if {![info exists worst($clock)]} {
         set worst($clock) $slack
@@ -74,7 +72,7 @@ foreach scene $::env(CORNERS) {
     }
   }
 
-  # Keep the clock latency for comparing with the insertion in the SDC
+  # Keep the clock latency of the corner
   report_clock_latency -scenes $scene > $::env(REPORTS_DIR)/6_blh_latency_$scene.rpt
 
   # Read back the total power of the corner

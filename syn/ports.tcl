@@ -7,27 +7,48 @@ set flop_clk_to_q 25
 set tap_input_names {tms tdi trst_n}
 set tap_output_names {tdo tdo_en}
 
-# Time the ports of one clock against a virtual clock that carries the
-# block's own clock insertion as source latency. Both sides of a join are
-# then referred to the edge at their flops, so hold at the ports is closed
-# inside each block. The minimum output delay is negative because the
-# neighbour's inputs assume the data holds for a clock-to-output after the edge.
-# The slow-corner insertion also serves the fast corner, where it makes the
-# output hold check conservative.
-proc blh_port_budget {clock insertion inputs outputs} {
+# Pick the clock pin that stands for the block's clock insertion: that of a
+# flop driving one of the outputs, or else the first flop of the clock
+proc blh_reference_pin {clock outputs} {
+  set registers {}
+  foreach pin [all_registers -rise_clock [get_clocks $clock] -clock_pins] {
+    dict set registers [get_full_name $pin] $pin
+  }
+  if {[dict size $registers] == 0} {
+    error "ports: no flop on clock $clock"
+  }
+  set ports {}
+  foreach port $outputs {
+    dict set ports [get_full_name $port] $port
+  }
+  foreach name [lsort -dictionary [dict keys $ports]] {
+    foreach pin [get_fanin -to [dict get $ports $name] -startpoints_only -flat] {
+      if {[dict exists $registers [get_full_name $pin]]} {
+        return $pin
+      }
+    }
+  }
+  return [dict get $registers [lindex [lsort -dictionary [dict keys $registers]] 0]]
+}
+
+# Time the ports of one clock from the clock's arrival at a flop of the block.
+# Both sides of a join are then referred to the edge at their flops, at each
+# corner, so hold at the ports is closed inside each block. The minimum output
+# delay is negative because the neighbour's inputs assume the data holds for
+# a clock-to-output after the edge. Before the clock tree is built the
+# reference flop sees the ideal edge.
+proc blh_port_budget {clock inputs outputs} {
   global flop_clk_to_q
   set period [get_property [get_clocks $clock] period]
-  set port_clock ${clock}_port
-  create_clock -name $port_clock -period $period
-  set_clock_latency -source $insertion [get_clocks $port_clock]
   set budget [expr {$period / 3.0}]
+  set reference [blh_reference_pin $clock $outputs]
   if {[llength $inputs] > 0} {
-    set_input_delay -clock $port_clock -max $budget $inputs
-    set_input_delay -clock $port_clock -min $flop_clk_to_q $inputs
+    set_input_delay -clock $clock -reference_pin $reference -max $budget $inputs
+    set_input_delay -clock $clock -reference_pin $reference -min $flop_clk_to_q $inputs
   }
   if {[llength $outputs] > 0} {
-    set_output_delay -clock $port_clock -max $budget $outputs
-    set_output_delay -clock $port_clock -min [expr {-$flop_clk_to_q}] $outputs
+    set_output_delay -clock $clock -reference_pin $reference -max $budget $outputs
+    set_output_delay -clock $clock -reference_pin $reference -min [expr {-$flop_clk_to_q}] $outputs
   }
 }
 
@@ -55,10 +76,10 @@ proc blh_clk_outputs {} {
 }
 
 # Clock and budget the TAP of a block that holds Access
-proc blh_tap_constraints {tck_period tck_insertion} {
+proc blh_tap_constraints {tck_period} {
   global tap_input_names tap_output_names
   create_clock -name tck -period $tck_period [get_ports tck]
-  blh_port_budget tck $tck_insertion [get_ports $tap_input_names] [get_ports $tap_output_names]
+  blh_port_budget tck [get_ports $tap_input_names] [get_ports $tap_output_names]
 
   # tdo leaves a falling-edge flop and the board samples it at the next
   # rising edge, so its output delay stays on the rising edge of tck.
@@ -70,14 +91,20 @@ proc blh_tap_constraints {tck_period tck_insertion} {
   # through the release edge, so the release needs no recovery or removal check.
   set_false_path -from [get_ports trst_n]
 
+  # por_n reaches the TCK flops only asynchronously. Its assertion clears
+  # them through the TAP reset and the bridge's core-state synchronizer,
+  # whose outputs pass it straight on, and its release is held back there
+  # until the clk reset synchronizer lets go. The bridge flops that por_n
+  # releases directly either keep their reset value over the release or are
+  # synchronizer stages. Time none of it against tck.
+  set_false_path -from [get_ports por_n] -to [get_clocks tck]
+
   # The TAP handshake carries bundled data between clk and tck. Bound every
   # crossing to one clk period of datapath, which the request synchronizer
   # gives before the data is sampled, and drop hold between the unrelated edges.
-  set clk_family [get_clocks {clk clk_port}]
-  set tck_family [get_clocks {tck tck_port}]
   set clk_period [get_property [get_clocks clk] period]
-  set_max_delay -ignore_clock_latency -from $clk_family -to $tck_family $clk_period
-  set_max_delay -ignore_clock_latency -from $tck_family -to $clk_family $clk_period
-  set_false_path -hold -from $clk_family -to $tck_family
-  set_false_path -hold -from $tck_family -to $clk_family
+  set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks tck] $clk_period
+  set_max_delay -ignore_clock_latency -from [get_clocks tck] -to [get_clocks clk] $clk_period
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks tck]
+  set_false_path -hold -from [get_clocks tck] -to [get_clocks clk]
 }
