@@ -16,3 +16,6 @@ export MAX_ROUTING_LAYER = M5
 # Floorplan
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
+
+# Partition pins on the left and bottom edges, fabric pins on the top and right
+export IO_CONSTRAINTS = $(BLH_BLOCK_DIR)/pins.tcl
