@@ -11,8 +11,11 @@ export SDC_FILE = $(BLH_TOP_DIR)/constraints.sdc
 # Slice hardened once and placed at every slice position
 export BLOCKS = blh_slice
 
-# Floorplan. Leave 2 um around the core for the M5 and M6 power ring,
-# which the default 1 um does not hold.
-export CORE_UTILIZATION = 40
-export CORE_MARGIN = 2
+# Floorplan. The core holds two rows of two slices with a 60 um band for the
+# central units between the rows, a 30 um channel between the columns and
+# 10 um to the core edge. Leave 2 um around the core for the M5 and M6 power
+# ring.
+export DIE_AREA = 0 0 238 268
+export CORE_AREA = 2 2 236 266
+export MACRO_PLACEMENT_TCL = $(BLH_TOP_DIR)/macros.tcl
 export PLACE_DENSITY = 0.60
