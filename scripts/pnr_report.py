@@ -59,6 +59,7 @@ SUMMARY_LINES = {
     "end": re.compile(r"^end$"),
 }
 DRC_LOG_LINE = re.compile(r"Number of violations = (\d+)")
+HOLD_LOG_LINE = re.compile(r"Inserted (\d+) hold buffers")
 
 
 class ReportError(Exception):
@@ -115,6 +116,14 @@ def drc_count(report_dir, log_dir):
     if not counts:
         raise ReportError(f"{log}: no violation count")
     return int(counts[-1])
+
+
+def hold_buffers(log_dir):
+    """Count the hold buffers that timing repair inserted in clock tree synthesis."""
+    log = log_dir / "4_1_cts.log"
+    if not log.is_file():
+        raise ReportError(f"{log} is missing")
+    return sum(int(count) for count in HOLD_LOG_LINE.findall(log.read_text()))
 
 
 def liberty_cells(paths):
@@ -449,6 +458,7 @@ def report_block(work, target, flow_home):
     print(f"  cells {int(summary['cells'])} (macros {int(summary['macros'])}), "
           f"area {summary['area']:.1f} um2, utilization {summary['utilization']:.1f}%, "
           f"DRC {drc}, unrouted {int(summary['unrouted'])}")
+    print(f"  hold buffers after CTS {hold_buffers(logs)}")
     print(f"  {'corner':6} {'clock':5} {'setup WNS':>10} {'setup TNS':>10} {'hold WNS':>10} {'hold TNS':>10}")
     for corner in CORNERS:
         for clock in sorted({key[1] for key in summary["timing"] if key[0] == corner}):
