@@ -11,11 +11,16 @@ export SDC_FILE = $(BLH_TOP_DIR)/constraints.sdc
 # Slice hardened once and placed at every slice position
 export BLOCKS = blh_slice
 
-# Floorplan. The core holds two rows of two slices with a 60 um band for the
+# Floorplan. The core holds two rows of two slices with a 70 um band for the
 # central units between the rows, a 30 um channel between the columns and
 # 10 um to the core edge. Leave 2 um around the core for the M5 and M6 power
 # ring.
-export DIE_AREA = 0 0 238 268
-export CORE_AREA = 2 2 236 266
+export DIE_AREA = 0 0 238 280
+export CORE_AREA = 2 2 236 278
 export MACRO_PLACEMENT_TCL = $(BLH_TOP_DIR)/macros.tcl
 export PLACE_DENSITY = 0.60
+
+# Read the slice as its port list only. The frontend gives a blackboxed
+# module's local parameters to its instances, and the macro's cell has no
+# parameters, so the slice source would stop the top's elaboration.
+export VERILOG_FILES := $(filter-out %/blh_slice.sv,$(VERILOG_FILES)) $(BLH_TOP_DIR)/blh_slice_macro.sv
