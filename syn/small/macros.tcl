@@ -1,4 +1,4 @@
-# Slice macro placement, small build
+# Macro placement, small build
 
 # The slices sit in two rows with a band for the central units between the
 # rows and a channel between the columns. Slice 0 is in the lower left corner
@@ -7,7 +7,7 @@
 # channel, and its partition edges to the die boundary.
 set edge_gap 10.0
 set channel_width 30.0
-set band_height 60.0
+set band_height 70.0
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -17,12 +17,23 @@ set core_bottom [expr {double([$core yMin]) / $dbu}]
 set core_right [expr {double([$core xMax]) / $dbu}]
 set core_top [expr {double([$core yMax]) / $dbu}]
 
-# Find the slices by their partition index
+# Find the slices by their partition index, and the table RAMs of Access
 set slices {}
+set rams {}
 foreach inst [$block getInsts] {
-  if {[[$inst getMaster] isBlock] && [regexp {g_slice\[(\d+)\]} [$inst getName] -> partition]} {
-    dict set slices $partition $inst
+  if {![[$inst getMaster] isBlock]} {
+    continue
   }
+  if {[regexp {g_slice\\?\[(\d+)\\?\]} [$inst getName] -> partition]} {
+    dict set slices $partition $inst
+  } elseif {[string match *shadow_ram* [$inst getName]]} {
+    dict set rams shadow $inst
+  } elseif {[string match *active_ram* [$inst getName]]} {
+    dict set rams active $inst
+  }
+}
+if {[dict size $rams] != 2} {
+  error "macros: expected the shadow and active RAMs, found [dict keys $rams]"
 }
 if {[dict size $slices] != 4} {
   error "macros: expected 4 slice macros, found [dict size $slices]"
@@ -47,14 +58,26 @@ set corners [dict create \
   1 [list $right_x $bottom_y MY] \
   2 [list $left_x $top_y MX] \
   3 [list $right_x $top_y R180]]
-foreach partition [lsort -integer [dict keys $slices]] {
-  set inst [dict get $slices $partition]
-  lassign [dict get $corners $partition] x y orientation
+proc blh_place {inst x y orientation} {
+  set dbu [[ord::get_db_block] getDbUnitsPerMicron]
   place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orientation
   $inst setPlacementStatus FIRM
   set box [$inst getBBox]
-  puts [format "macros: slice %d at (%.2f %.2f) to (%.2f %.2f), %s" $partition \
+  puts [format "macros: %s at (%.2f %.2f) to (%.2f %.2f), %s" [$inst getName] \
           [expr {double([$box xMin]) / $dbu}] [expr {double([$box yMin]) / $dbu}] \
           [expr {double([$box xMax]) / $dbu}] [expr {double([$box yMax]) / $dbu}] \
           [$inst getOrient]]
 }
+
+foreach partition [lsort -integer [dict keys $slices]] {
+  blh_place [dict get $slices $partition] {*}[dict get $corners $partition]
+}
+
+# Place the RAMs at the two ends of the band with their pins, on the left
+# edge as built, turned to the band
+set ram_master [[dict get $rams shadow] getMaster]
+set ram_width [expr {double([$ram_master getWidth]) / $dbu}]
+set ram_height [expr {double([$ram_master getHeight]) / $dbu}]
+set ram_y [expr {($bottom_y + $height + $top_y - $ram_height) / 2.0}]
+blh_place [dict get $rams shadow] $left_x $ram_y MY
+blh_place [dict get $rams active] [expr {$core_right - $edge_gap - $ram_width}] $ram_y R0
