@@ -234,8 +234,9 @@ of the physical implementation added DR-15 to DR-19.
        macro's own tree and fail hold at assembly.
      - Medium
      - Every block port has a maximum delay of a third of the period and a
-       minimum delay of a flop's clock-to-output, with the block's clock
-       insertion as source latency (``syn/ports.tcl``).
+       minimum delay of a flop's clock-to-output, measured from the clock's
+       arrival at a flop of the block, so that they follow the block's clock
+       insertion at each corner (``syn/ports.tcl``).
      - Hold slack at WC and BC of each routed block (``make pnr-report``).
        The one routed small slice missed hold at BC by 32.9 ps at its
        outputs, before the hold margin now in the configuration. The routed

@@ -262,12 +262,26 @@ beside the config of its parent in `syn/<build>/`. The configs share
 `syn/flow.mk` and the SDCs share `syn/ports.tcl`. `clk` closes at 1667 ps and
 `tck` at 20 ns at the slow corner, and both corners are timed. Every block
 port has a maximum delay of a third of the period and a minimum delay of
-25 ps (a flop's clock-to-output at the fast corner), against a virtual clock
-whose source latency is the block's clock insertion. Every block repairs
-hold with 40 ps of margin. The exceptions and their reasons are in
-`syn/ports.tcl`: no timing from `trst_n`, `tdo_en` timed on `tck`, and a
-one-period maximum delay with no hold check on the bundled data between
-`clk` and `tck`.
+25 ps (a flop's clock-to-output at the fast corner), measured from the
+clock's arrival at a flop of the block (one that drives an output). The
+port budget thus follows the block's own clock insertion at each corner, as
+the neighbouring block's flops see theirs. Every block repairs hold with
+40 ps of margin. The exceptions and their reasons are in `syn/ports.tcl`:
+no timing from `trst_n`, no timing from `por_n` into the `tck` flops, which
+it reaches only asynchronously, `tdo_en` timed on `tck`, and a one-period
+maximum delay with no hold check on the bundled data between `clk` and
+`tck`.
+
+In the small top the four slice macros sit at fixed positions
+(`syn/small/macros.tcl`): two rows of two, mirrored so that each slice turns
+its fabric pins to a 70 um band for the central units between the rows and
+to a 30 um channel between the columns, and its partition pins to the die
+edge, 10 um away. The two table RAMs of Access sit at the ends of the band.
+Clock tree synthesis balances the top's tree against each slice's internal
+insertion, which the slice's abstract gives as its clock tree path. The top
+reads the slice as a port list only (`syn/small/blh_slice_macro.sv`), because
+the synthesis frontend hands a blackboxed module's local parameters to its
+instances, which the macro's cell does not accept.
 
 | Target | What it runs |
 |---|---|
