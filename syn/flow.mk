@@ -39,5 +39,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(BLH_RAM_LIBS) $(ADDITIONAL_FAST_LIB
 # global routing had left in the small slice
 export HOLD_SLACK_MARGIN = 40
 
+# Skip the flow's metrics report after each stage, which times the whole
+# block again and takes minutes. The summary below replaces it.
+export SKIP_REPORT_METRICS = 1
+
 # Summarize each block per corner and clock after the final report
 export POST_FINAL_REPORT_TCL = $(BLH_SYN_DIR)/final_report.tcl
