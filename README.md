@@ -288,7 +288,7 @@ instances, which the macro's cell does not accept.
 | `make pnr-slice-small`, `make pnr-slice-large` | The slice block of one build |
 | `make pnr-central-large-<unit>` | One central unit of the large build (`access`, `scheduler`, `diag`, `fabric`) |
 | `make pnr-small` | The small build top around its slice macros (hardens the slice first) |
-| `make pnr-report` | `scripts/pnr_report.py` over the routed blocks: cells, area, utilization, setup and hold slack per corner and clock, DRC, unrouted nets and power, and the flop-to-port check of the large central blocks |
+| `make pnr-report` | `scripts/pnr_report.py` over the routed blocks: cells, area, utilization, hold buffers inserted in CTS, setup and hold slack per corner and clock, DRC, unrouted nets and power, and the flop-to-port check of the large central blocks |
 | `make synth-central-large` | The flow's synthesis of each large central block, then `scripts/pnr_report.py --synth`: cells against the 50,000 limit and the flop-to-port check |
 | `make gls-small` | `bist_e2e` and `reset_warm_short` on the routed small netlist in Icarus |
 | `make gls-small` | `bist_e2e` and `reset_warm_short` on the routed small netlist in Icarus, from X (`doc/gate_level.rst`) |
@@ -296,32 +296,71 @@ instances, which the macro's cell does not accept.
 
 Set `FLOW_HOME` to the flow's `flow` folder. Results go to `build/pnr/`.
 
-The layouts below were made from the RTL before the unit port registers,
-the APB freeze change and the kept run end, with the partition index on its
-port and the slice boundary flops in place. The RTL of this release has not
-been laid out.
+The small slice and the small top were laid out again from the RTL of this
+release (commit `4cbaa35`) with the port budget and floorplan above. The
+machine ran at a load of 20 to 34 on its 8 cores during these runs, and
+neither reached the end of detailed routing in the time available. Their
+figures below were measured by the layout summary (`syn/final_report.tcl`)
+on the database of the last finished stage, with parasitics estimated from
+placement, so they are not sign-off figures. The large slice and the older
+small slice figures come from the RTL before the unit port registers, the
+APB freeze change and the kept run end, with the insertion-based port budget.
 
-The small slice meets every target. Its earlier runs, on the RTL before the
-boundary flops, missed BC hold by 32.9 ps at the slice outputs and then met
-every target after hold was repaired with margin.
+The small slice was placed, its clock tree built and it was globally routed.
+Hold repair in clock tree synthesis inserted 1,950 buffers, nearly all on the
+ports, where the 40 ps margin asks for more than a flop's clock-to-output.
+Detailed routing was stopped in its second pass: the first pass left 5,562
+violations and the second was at 4,098 when 40% done.
 
-| Small slice (`make pnr-slice-small`, `make pnr-report`) | WC | BC |
+| Small slice after global routing (`make pnr-slice-small`) | WC | BC |
+|---|---|---|
+| `clk` setup WNS / TNS | +174.6 ps / 0 | +653.4 ps / 0 |
+| `clk` hold WNS / TNS | +62.0 ps / 0 | +40.0 ps / 0 |
+| Power | 6.32 mW | 10.40 mW |
+
+The block has 25,683 cells in 3,547 um2 (44.8% utilization) at that stage.
+The earlier routed small slice, from the older RTL, met every target:
+
+| Small slice, older RTL, routed (`make pnr-slice-small`, `make pnr-report`) | WC | BC |
 |---|---|---|
 | `clk` setup WNS / TNS | +259.4 ps / 0 | +623.3 ps / 0 |
 | `clk` hold WNS / TNS | +81.7 ps / 0 | +1.2 ps / 0 |
 | Power | 6.09 mW | 9.76 mW |
 
-The block has 27,044 cells in 3,634 um2 (46.2% utilization), no router DRC
+It had 27,044 cells in 3,634 um2 (46.2% utilization), no router DRC
 violation and no unrouted net.
 
-The small top (`make pnr-small`) did not complete. In its first run the SDC
-gave the top's clock insertion as 250 ps, about 450 ps short of the real
-tree, so hold repair put 7,005 buffers on the input ports and the slice
-pins, and detailed placement in CTS failed on 498 of them (DPL-0036). The
-second run, with the insertion set to 700 ps as committed, needed 738 hold
-buffers and failed the same way on two of them. After timing repair in CTS
-it stood at a setup WNS of -75.3 ps (at a TAP bridge request flop) and a hold WNS of -50.1 ps (at the `irq` output) at WC, so it would
-not have met its targets after routing either.
+The small top (`make pnr-small`) now passes clock tree synthesis, where
+both earlier runs failed detailed placement (DPL-0036) after hold repair.
+Because the slice had not finished, the top's synthesis, floorplan and
+global placement read an abstract of the slice taken after its pin
+placement, which has the final size, pins and obstructions, and the top's
+stages from resizing onward read an abstract taken after the slice's global
+routing. That abstract gives the slice's clock tree path as 211 to 270 ps at
+WC and 135 to 185 ps at BC, and clock tree synthesis balanced the top's tree
+against it. Hold repair then found no endpoint below 0 ps (the worst was
++9.8 ps) and inserted 1,833 buffers at the 1,471 endpoints below the 40 ps
+margin. It found no setup violation.
+
+| Small top after clock tree synthesis (`make pnr-small`) | WC | BC |
+|---|---|---|
+| `clk` setup WNS / TNS | +168.0 ps / 0 | +706.4 ps / 0 |
+| `clk` hold WNS / TNS | +40.2 ps / 0 | +39.6 ps / 0 |
+| `tck` setup WNS / TNS | +1142.3 ps / 0 | +1416.3 ps / 0 |
+| `tck` hold WNS / TNS | +88.6 ps / 0 | +41.2 ps / 0 |
+| Power | 25.4 mW | 40.5 mW |
+
+The top then has 50,159 cells including the 6 macros (four slices and the
+two table RAMs of Access), in 43,499 um2 with the macros (67.5% of the
+core). The setup miss of the earlier run at a TAP bridge request flop came
+from `por_n`, which reaches the bridge's request flops on `tck` through the
+pass-through of the reset synchronizers (an ideal-clock timing of the small
+Access block shows it as the longest path into those flops). Its release
+reaches the TCK flops only through the `clk` reset synchronizer, so
+`syn/ports.tcl` now leaves `por_n` into the `tck` flops untimed, with that
+reason. The top was stopped in global routing. The routed small build
+therefore still does not exist, and the gate-level run on it
+(`make gls-small`) has not been done.
 
 The large slice was routed on its third run. The first two were stopped by
 the machine's out-of-memory killer in detailed routing (at 8.4 GB and
@@ -378,24 +417,37 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
 
 ## Known issues
 
-- The small top did not complete its layout in two runs (`make pnr-small`).
-  The first failed detailed placement in CTS after hold repair had put 7,005
-  buffers on the input ports and slice pins, because the SDC gave the clock
-  insertion as 250 ps against about 700 ps in the real tree. The second,
-  with the insertion corrected, needed 738 hold buffers and failed the same
-  way on two of them. Its best figures, after timing repair in CTS at WC,
-  are a setup WNS of -75.3 ps and a hold WNS of -50.1 ps at the `irq`
-  output. The routed small build therefore does not exist, and the
-  gate-level run on it (`make gls-small`) has not been done.
+- The small top has not been routed (`make pnr-small`). Its first two runs
+  failed detailed placement in CTS after hold repair had put 7,005 and then
+  738 buffers on the input ports and slice pins, with the clock insertion in
+  the SDC guessed at 250 ps and then 700 ps. The third run, on this release,
+  with the slices at fixed positions and the port budget taken from the
+  clock's arrival at a block flop, passes CTS with no setup or hold
+  violation at either corner (1,833 hold buffers, all for the 40 ps margin),
+  and was stopped in global routing, which it could not finish in time on
+  the loaded machine. Its
+  placement read early abstracts of the slice (after the slice's pin
+  placement, and after its global routing from resizing onward), not the
+  routed slice's abstract. The routed small build therefore does not exist,
+  and the gate-level run on it (`make gls-small`) has not been done.
+- The small slice of this release was stopped in detailed routing, in its
+  second pass with 4,098 violations left at 40%, because the loaded machine
+  could not finish it in time. After global routing it meets setup
+  and hold at both corners with placement parasitics.
 - The large slice misses hold at BC by 2.7 ps (TNS -6.5 ps) after detailed
   routing and meets every other target (`make pnr-slice-large`). It needed
   three runs, because the first two were stopped by the out-of-memory killer
   while other jobs shared the machine.
-- Every layout was made from the RTL before the unit port registers, the APB
-  freeze change and the kept run end. Versions of the RTL a few changes
-  before this release were synthesized (`make synth-small`,
-  `make synth-central-large`) and simulated at gate level after synthesis.
-  The release itself has not been synthesized or laid out.
+- The large slice layout was made from the RTL before the unit port
+  registers, the APB freeze change and the kept run end, with the
+  insertion-based port budget. Versions of the RTL a few changes before this
+  release were synthesized (`make synth-small`, `make synth-central-large`)
+  and simulated at gate level after synthesis.
+- The small top's synthesis reads the slice as a port list
+  (`syn/small/blh_slice_macro.sv`), because the synthesis frontend passes
+  the slice's local parameter `END_WATCH` to its blackboxed instances and
+  the macro's cell takes no parameters. The port list must follow the
+  slice's ports. Moving `END_WATCH` into `blh_pkg` would remove it.
 - No large central block has been laid out. `blh_scheduler`, `blh_diag` and
   `blh_fabric` are under the 50,000-cell limit and flop-to-port, and a run of
   `blh_scheduler` was stopped in detailed routing to free memory.
