@@ -340,25 +340,29 @@ routing. That abstract gives the slice's clock tree path as 211 to 270 ps at
 WC and 135 to 185 ps at BC, and clock tree synthesis balanced the top's tree
 against it. Hold repair then found no endpoint below 0 ps (the worst was
 +9.8 ps) and inserted 1,833 buffers at the 1,471 endpoints below the 40 ps
-margin. It found no setup violation.
+margin. It found no setup violation. Global routing ended with no overflow
+(12.6% of the routing resources used). With global-route parasitics, repair
+again found no setup violation and 351 endpoints below the hold margin (the
+worst at +24.5 ps), and inserted 372 more hold buffers.
 
-| Small top after clock tree synthesis (`make pnr-small`) | WC | BC |
+| Small top after global routing (`make pnr-small`) | WC | BC |
 |---|---|---|
 | `clk` setup WNS / TNS | +168.0 ps / 0 | +706.4 ps / 0 |
-| `clk` hold WNS / TNS | +40.2 ps / 0 | +39.6 ps / 0 |
+| `clk` hold WNS / TNS | +40.2 ps / 0 | +39.9 ps / 0 |
 | `tck` setup WNS / TNS | +1142.3 ps / 0 | +1416.3 ps / 0 |
 | `tck` hold WNS / TNS | +88.6 ps / 0 | +41.2 ps / 0 |
 | Power | 25.4 mW | 40.5 mW |
 
-The top then has 50,159 cells including the 6 macros (four slices and the
-two table RAMs of Access), in 43,499 um2 with the macros (67.5% of the
+The top then has 50,531 cells including the 6 macros (four slices and the
+two table RAMs of Access), in 43,526 um2 with the macros (67.5% of the
 core). The setup miss of the earlier run at a TAP bridge request flop came
 from `por_n`, which reaches the bridge's request flops on `tck` through the
 pass-through of the reset synchronizers (an ideal-clock timing of the small
 Access block shows it as the longest path into those flops). Its release
 reaches the TCK flops only through the `clk` reset synchronizer, so
 `syn/ports.tcl` now leaves `por_n` into the `tck` flops untimed, with that
-reason. The top was stopped in global routing. The routed small build
+reason. Detailed routing of the top was not started, because it could not
+have finished in time. The routed small build
 therefore still does not exist, and the gate-level run on it
 (`make gls-small`) has not been done.
 
@@ -424,7 +428,8 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   with the slices at fixed positions and the port budget taken from the
   clock's arrival at a block flop, passes CTS with no setup or hold
   violation at either corner (1,833 hold buffers, all for the 40 ps margin),
-  and was stopped in global routing, which it could not finish in time on
+  and global routing with no overflow (372 more hold buffers). Detailed
+  routing was not started, because it could not have finished in time on
   the loaded machine. Its
   placement read early abstracts of the slice (after the slice's pin
   placement, and after its global routing from resizing onward), not the
