@@ -338,7 +338,8 @@ placement, which has the final size, pins and obstructions, and the top's
 stages from resizing onward read an abstract taken after the slice's global
 routing. That abstract gives the slice's clock tree path as 211 to 270 ps at
 WC and 135 to 185 ps at BC, and clock tree synthesis balanced the top's tree
-against it. Hold repair then found no endpoint below 0 ps (the worst was
+against it: after global routing the clock reaches slice 0's clock pin at
+289 ps and a fabric flop beside it at 547 ps at WC. Hold repair then found no endpoint below 0 ps (the worst was
 +9.8 ps) and inserted 1,833 buffers at the 1,471 endpoints below the 40 ps
 margin. It found no setup violation. Global routing ended with no overflow
 (12.6% of the routing resources used). With global-route parasitics, repair
