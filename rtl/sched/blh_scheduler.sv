@@ -111,24 +111,69 @@ module blh_scheduler
   logic [P-1:0] snap_end_go;
 
   // Register every port from another central unit before any logic. The
-  // status stage resets to guarded and recovering like the fabric stages.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      access_sched_cfg_q <= '0;
-      access_sched_cmd_q <= '0;
-      access_sched_snap_taken_q <= 1'b0;
-      access_sched_snap_rsp_q <= '0;
-      fabric_sched_status_q <= {P{SLICE_STATUS_RESET}};
-      diag_sched_report_pending_q <= '0;
-    end else begin
-      access_sched_cfg_q <= access_sched_cfg;
-      access_sched_cmd_q <= access_sched_cmd;
-      access_sched_snap_taken_q <= access_sched_snap_taken;
-      access_sched_snap_rsp_q <= access_sched_snap_rsp;
-      fabric_sched_status_q <= fabric_sched_status;
-      diag_sched_report_pending_q <= diag_sched_report_pending;
-    end
+  // status stages reset to guarded and recovering like the fabric stages.
+  blh_pipe #(
+      .STAGES(UNIT_PORT_STAGES),
+      .data_t(blh_sched_cfg_t)
+  ) u_cfg_pipe (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .pipe_in (access_sched_cfg),
+      .pipe_out(access_sched_cfg_q)
+  );
+
+  blh_pipe #(
+      .STAGES(UNIT_PORT_STAGES),
+      .data_t(blh_sw_cmd_t)
+  ) u_cmd_pipe (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .pipe_in (access_sched_cmd),
+      .pipe_out(access_sched_cmd_q)
+  );
+
+  blh_pipe #(
+      .STAGES(UNIT_PORT_STAGES),
+      .data_t(logic)
+  ) u_snap_taken_pipe (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .pipe_in (access_sched_snap_taken),
+      .pipe_out(access_sched_snap_taken_q)
+  );
+
+  blh_pipe #(
+      .STAGES(UNIT_PORT_STAGES),
+      .data_t(blh_snap_rsp_t)
+  ) u_snap_rsp_pipe (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .pipe_in (access_sched_snap_rsp),
+      .pipe_out(access_sched_snap_rsp_q)
+  );
+
+  for (genvar p = 0; p < P; p++) begin : g_status_pipe
+    blh_pipe #(
+        .STAGES     (UNIT_PORT_STAGES),
+        .data_t     (blh_slice_status_t),
+        .RESET_VALUE(SLICE_STATUS_RESET)
+    ) u_status_pipe (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .pipe_in (fabric_sched_status[p]),
+        .pipe_out(fabric_sched_status_q[p])
+    );
   end
+
+  blh_pipe #(
+      .STAGES(UNIT_PORT_STAGES),
+      .data_t(logic [P-1:0])
+  ) u_report_pending_pipe (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .pipe_in (diag_sched_report_pending),
+      .pipe_out(diag_sched_report_pending_q)
+  );
 
   // Take requests and keep the pending bits
   blh_sched_request u_request (

@@ -8,6 +8,7 @@ SCHED_VERILATOR ?= verilator
 SCHED_BUILDS := small large
 
 SCHED_RTL = rtl/blh_pkg.sv \
+	rtl/common/blh_pipe.sv \
 	rtl/common/blh_rr_arb.sv \
 	rtl/sched/blh_sched_pkg.sv \
 	rtl/sched/blh_sched_select.sv \
