@@ -823,8 +823,11 @@ is RECOVERED when the exit completes, or RESET_TIMEOUT again. An abort that
 meets a reset-done expiry is dropped with the run, which ends with
 RESET_TIMEOUT, and it never carries over into a later recover. A recover for
 a partition that is not faulted has no effect. A recover waits until the
-partition's previous fault report has been taken. Every expiry releases the
-run's cost.
+partition's previous fault report has been taken. That includes the report
+of a run end that reaches the scheduler before the recover has gone out, in
+the same cycle as well, and of a RESET_TIMEOUT end kept through a warm reset,
+for which the recover waits while bit 4 of the partition's ``STATUS`` is
+set. Every expiry releases the run's cost.
 
 Snapshot
 --------

@@ -480,8 +480,9 @@ class blh_sched_world;
       pending[p] = 0;
       refuse_due_age = 0;
     end else if (result == 7 || result == 8) begin
+      // A RESET_TIMEOUT end kept through a warm reset leaves p faulted
       report_pending[p] = 1;
-      recover_due[p] = 0;
+      recover_due[p] = (result == 7) && faulted[p];
     end
     if (!admitted && result == 3) refusable_age[p] = '1;
     request_behind[p] = 0;

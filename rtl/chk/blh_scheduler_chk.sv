@@ -5,30 +5,35 @@ module blh_scheduler_chk
   import blh_pkg::*;
   import blh_sched_pkg::*;
 (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input logic        [      BUDGET_W-1:0]               budget,
-    input logic        [      BUDGET_W-1:0]               counted_sum_q,
-    input logic        [      BUDGET_W-1:0]               unheld_sum_q,
-    input logic        [      BUDGET_W-1:0]               enforced_q,
-    input logic        [NUM_PARTITIONS-1:0]               counted_q,
-    input logic        [NUM_PARTITIONS-1:0]               held_q,
-    input logic        [NUM_PARTITIONS-1:0]               admitted_q,
-    input logic        [NUM_PARTITIONS-1:0][  COST_W-1:0] cost_q,
-    input logic        [NUM_PARTITIONS-1:0]               admit_go,
-    input logic        [NUM_PARTITIONS-1:0]               resume_go,
-    input logic        [NUM_PARTITIONS-1:0]               start_q,
-    input logic        [NUM_PARTITIONS-1:0]               hold_stop_release,
-    input logic        [NUM_PARTITIONS-1:0]               stopped,
-    input logic        [NUM_PARTITIONS-1:0]               started_q,
-    input logic        [NUM_PARTITIONS-1:0][SETTLE_W-1:0] hold_settle_q,
-    input snap_state_e                                    snap_state_q,
-    input logic        [        PART_W-1:0]               snap_part_q,
-    input logic                                           status_fresh,
-    input logic                                           snap_req_valid,
-    input logic                                           snap_taken,
-    input logic                                           diag_end_valid,
-    input blh_result_e                                    diag_end_result
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic              [      BUDGET_W-1:0]               budget,
+    input logic              [      BUDGET_W-1:0]               counted_sum_q,
+    input logic              [      BUDGET_W-1:0]               unheld_sum_q,
+    input logic              [      BUDGET_W-1:0]               enforced_q,
+    input logic              [NUM_PARTITIONS-1:0]               counted_q,
+    input logic              [NUM_PARTITIONS-1:0]               held_q,
+    input logic              [NUM_PARTITIONS-1:0]               admitted_q,
+    input logic              [NUM_PARTITIONS-1:0][  COST_W-1:0] cost_q,
+    input logic              [NUM_PARTITIONS-1:0]               admit_go,
+    input logic              [NUM_PARTITIONS-1:0]               resume_go,
+    input logic              [NUM_PARTITIONS-1:0]               start_q,
+    input logic              [NUM_PARTITIONS-1:0]               hold_stop_release,
+    input logic              [NUM_PARTITIONS-1:0]               stopped,
+    input logic              [NUM_PARTITIONS-1:0]               started_q,
+    input logic              [NUM_PARTITIONS-1:0][SETTLE_W-1:0] hold_settle_q,
+    input snap_state_e                                          snap_state_q,
+    input logic              [        PART_W-1:0]               snap_part_q,
+    input logic                                                 status_fresh,
+    input logic                                                 snap_req_valid,
+    input logic                                                 snap_taken,
+    input logic                                                 diag_end_valid,
+    input blh_result_e                                          diag_end_result,
+    input logic                                                 diag_end_admitted,
+    input logic              [        PART_W-1:0]               diag_end_partition,
+    input blh_slice_status_t [NUM_PARTITIONS-1:0]               slice_status,
+    input logic              [NUM_PARTITIONS-1:0]               report_pending,
+    input logic              [NUM_PARTITIONS-1:0]               recover_go
 );
 
   localparam int unsigned P = NUM_PARTITIONS;
@@ -45,6 +50,8 @@ module blh_scheduler_chk
   logic [NUM_PARTITIONS-1:0] stopped_trusted_q;
   logic [NUM_PARTITIONS-1:0] counted_seen_q;
   logic [NUM_PARTITIONS-1:0] release_while_admitted;
+  logic [NUM_PARTITIONS-1:0] fault_end;
+  int unsigned since_fault_q[NUM_PARTITIONS];
 
   // Sample the reset through a net of its own, so lint does not take the
   // checker for a synchronous user of the block's asynchronous reset.
@@ -123,6 +130,31 @@ module blh_scheduler_chk
 
   assign release_while_admitted = counted_seen_q & ~counted_q & admitted_q;
 
+  // Find the run ends that Diag turns into fault reports
+  always_comb begin
+    for (int unsigned p = 0; p < P; p++) begin
+      fault_end[p] = (slice_status[p].done.valid && (slice_status[p].done.result != RESULT_PASS)) ||
+          (diag_end_valid && diag_end_admitted && (diag_end_partition == PART_W'(p)));
+    end
+  end
+
+  // Count cycles since each partition's last fault end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned p = 0; p < P; p++) begin
+        since_fault_q[p] <= REPORT_LAG;
+      end
+    end else begin
+      for (int unsigned p = 0; p < P; p++) begin
+        if (fault_end[p]) begin
+          since_fault_q[p] <= 0;
+        end else if (since_fault_q[p] < REPORT_LAG) begin
+          since_fault_q[p] <= since_fault_q[p] + 1;
+        end
+      end
+    end
+  end
+
   default clocking @(posedge clk);
   endclocking
 
@@ -194,6 +226,18 @@ module blh_scheduler_chk
   snap_request_in_state :
   assert property (snap_req_valid == (snap_state_q == SNAP_REQUEST));
 
+  // A recover goes out only once the report of the partition's last fault end
+  // has reached Diag, come back and been taken, and never while a kept end
+  // has still to come
+  for (genvar p = 0; p < P; p++) begin : g_recover
+    recover_after_report :
+    assert property (recover_go[p] |->
+        !fault_end[p] && (since_fault_q[p] >= REPORT_LAG) && !report_pending[p]);
+
+    recover_after_kept_end :
+    assert property (recover_go[p] |-> !slice_status[p].guarded);
+  end
+
   // Corners worth seeing
   decrease_seen :
   cover property (decrease_pending);
@@ -207,28 +251,33 @@ module blh_scheduler_chk
 endmodule
 
 bind blh_scheduler blh_scheduler_chk scheduler_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .budget           (access_sched_cfg_q.budget),
-    .counted_sum_q    (counted_sum_q),
-    .unheld_sum_q     (unheld_sum_q),
-    .enforced_q       (enforced_q),
-    .counted_q        (counted_q),
-    .held_q           (held_q),
-    .admitted_q       (admitted_q),
-    .cost_q           (cost_q),
-    .admit_go         (admit_go),
-    .resume_go        (resume_go),
-    .start_q          (start_q),
-    .hold_stop_release(hold_stop_release),
-    .stopped          (slice_stopped),
-    .started_q        (started_q),
-    .hold_settle_q    (hold_settle_q),
-    .snap_state_q     (snap_state_q),
-    .snap_part_q      (snap_part_q),
-    .status_fresh     (status_fresh),
-    .snap_req_valid   (sched_access_snap_req.valid),
-    .snap_taken       (access_sched_snap_taken_q),
-    .diag_end_valid   (sched_diag_end.valid),
-    .diag_end_result  (sched_diag_end.result)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .budget            (access_sched_cfg_q.budget),
+    .counted_sum_q     (counted_sum_q),
+    .unheld_sum_q      (unheld_sum_q),
+    .enforced_q        (enforced_q),
+    .counted_q         (counted_q),
+    .held_q            (held_q),
+    .admitted_q        (admitted_q),
+    .cost_q            (cost_q),
+    .admit_go          (admit_go),
+    .resume_go         (resume_go),
+    .start_q           (start_q),
+    .hold_stop_release (hold_stop_release),
+    .stopped           (slice_stopped),
+    .started_q         (started_q),
+    .hold_settle_q     (hold_settle_q),
+    .snap_state_q      (snap_state_q),
+    .snap_part_q       (snap_part_q),
+    .status_fresh      (status_fresh),
+    .snap_req_valid    (sched_access_snap_req.valid),
+    .snap_taken        (access_sched_snap_taken_q),
+    .diag_end_valid    (sched_diag_end.valid),
+    .diag_end_result   (sched_diag_end.result),
+    .diag_end_admitted (sched_diag_end.admitted),
+    .diag_end_partition(sched_diag_end.partition),
+    .slice_status      (fabric_sched_status_q),
+    .report_pending    (diag_sched_report_pending_q),
+    .recover_go        (recover_go)
 );

@@ -57,7 +57,7 @@ module blh_scheduler
   logic [P-1:0] end_reported;
   logic [REPORT_LAG-1:0][P-1:0] end_recent_q;
   logic [P-1:0] report_wait;
-  logic [P-1:0] admit_blocked;
+  logic [P-1:0] end_blocked;
   logic [P-1:0] end_grant;
   blh_run_end_t end_out_q;
 
@@ -216,7 +216,7 @@ module blh_scheduler
       .release_q                (release_q),
       .cost_q                   (cost_q),
       .run_class_q              (run_class_q),
-      .end_busy                 (admit_blocked),
+      .end_busy                 (end_blocked),
       .run_end                  (run_end),
       .cost_effective           (cost_effective),
       .fits_q                   (fits_q),
@@ -294,7 +294,7 @@ module blh_scheduler
       for (int unsigned stage = 0; stage < REPORT_LAG; stage++) begin
         report_wait[p] = report_wait[p] || end_recent_q[stage][p];
       end
-      admit_blocked[p] = end_busy[p] || report_wait[p] || end_reported[p];
+      end_blocked[p] = end_busy[p] || report_wait[p] || end_reported[p];
     end
   end
 
@@ -322,7 +322,9 @@ module blh_scheduler
     end
   end
 
-  // Ask for budget abort of a held run that cannot come back
+  // Ask for budget abort of a held run that cannot come back. A recover waits
+  // while the slice still has to send a run end kept through a warm reset
+  // (guarded), and then for that end's report like for any other.
   always_comb begin
     for (int unsigned p = 0; p < P; p++) begin
       user_abort_go[p] = abort_now[p] && started_q[p] && !aborting_q[p] && !run_end[p];
@@ -330,7 +332,8 @@ module blh_scheduler
           !run_end[p] &&
           ((BUDGET_W'(cost_q[p]) > access_sched_cfg_q.budget) || hold_expired_q[p]);
       recover_go[p] = recover_wait_q[p] && fabric_sched_status_q[p].faulted &&
-          !diag_sched_report_pending_q[p] && !report_wait[p];
+          !fabric_sched_status_q[p].guarded && !diag_sched_report_pending_q[p] &&
+          !end_blocked[p];
     end
   end
 

@@ -132,6 +132,13 @@ class sched_scoreboard;
   int unsigned eligible_cycles[P];
   longint unsigned admit_cycle[P];
 
+  // Fault reports not yet taken, from the run end that Diag counts to the
+  // fall of its pending bit, as the scheduler sees them
+  bit report_open[P];
+  bit report_raised[P];
+  longint unsigned fault_end_cycle[P];
+  longint unsigned recover_taken_cycle[P];
+
   // Counters per partition
   int unsigned admissions[P];
   int unsigned starts[P];
@@ -140,6 +147,8 @@ class sched_scoreboard;
   int unsigned cancels[P];
   int unsigned refusals[P];
   int unsigned budget_ends[P];
+  int unsigned recovers[P];
+  int unsigned recovers_at_end[P];
 
   // Samples of the previous cycle
   blh_sched_cfg_t cfg_prev;
@@ -318,6 +327,12 @@ class sched_scoreboard;
       cancels[p] = 0;
       refusals[p] = 0;
       budget_ends[p] = 0;
+      recovers[p] = 0;
+      recovers_at_end[p] = 0;
+      report_open[p] = 0;
+      report_raised[p] = 0;
+      fault_end_cycle[p] = 0;
+      recover_taken_cycle[p] = '1;
     end
   endfunction
 
@@ -610,6 +625,40 @@ class sched_scoreboard;
         running[p] = 0;
         abort_deadline[p] = 0;
         last_end[p] = cycle;
+      end
+    end
+
+    // A recover goes out only once the report of the last fault end is taken,
+    // and not while the slice still has a kept end to send
+    for (int unsigned p = 0; p < P; p++) begin
+      if (vif.sched_ctrl[p].recover) begin
+        trace(p, "recover");
+        recovers[p]++;
+        if (report_open[p]) begin
+          fail($sformatf("partition %0d recovered before the report of its end in cycle %0d was taken",
+                         p, fault_end_cycle[p]));
+        end
+        if (status_prev[p].guarded) begin
+          fail($sformatf("partition %0d recovered while its slice still keeps a run end", p));
+        end
+      end
+      if (report_open[p] && vif.report_pending[p]) begin
+        report_raised[p] = 1;
+      end else if (report_open[p] && report_raised[p]) begin
+        report_open[p] = 0;
+      end
+      if ((vif.sched_status[p].done.valid && (vif.sched_status[p].done.result != RESULT_PASS)) ||
+          (vif.diag_end.valid && vif.diag_end.admitted && (vif.diag_end.partition == PART_W'(p))))
+      begin
+        report_open[p] = 1;
+        report_raised[p] = 0;
+        fault_end_cycle[p] = cycle;
+        if (recover_taken_cycle[p] + 1 == cycle) begin
+          recovers_at_end[p]++;
+        end
+      end
+      if (vif.cmd.recover[p] && vif.sched_status[p].faulted) begin
+        recover_taken_cycle[p] = cycle;
       end
     end
 

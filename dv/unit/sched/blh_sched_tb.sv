@@ -196,6 +196,8 @@ module blh_sched_tb;
     test.default_config();
     test.abort_behind_busy_end();
     test.default_config();
+    test.recover_meets_end();
+    test.default_config();
     cancel_request.run();
     test.default_config();
     rerequest.run();

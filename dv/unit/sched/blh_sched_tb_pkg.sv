@@ -16,6 +16,9 @@ package blh_sched_tb_pkg;
   // plus two cycles after the central reset releases.
   localparam int unsigned STATUS_LAG = FABRIC_STAGES + 2;
 
+  // Cycles between the first status after reset and a kept run end
+  localparam int unsigned KEPT_END_LEAD = 6;
+
   // Draw from an inclusive range
   function automatic int unsigned draw(input int unsigned low, input int unsigned high);
     if (high <= low) begin
@@ -69,6 +72,10 @@ package blh_sched_tb_pkg;
     bit hold_seen;
     bit stopped;
     bit recovering;
+    bit recover_seen;
+    bit kept_pending;
+    int unsigned kept_left;
+    blh_result_e kept_result;
     blh_result_e result;
     int unsigned starts;
     int unsigned dones;
@@ -94,6 +101,10 @@ package blh_sched_tb_pkg;
       hold_seen = 0;
       stopped = 0;
       recovering = 0;
+      recover_seen = 0;
+      kept_pending = 0;
+      kept_left = 0;
+      kept_result = RESULT_PASS;
       result = RESULT_PASS;
       quiet = STATUS_LAG;
     endfunction
@@ -103,6 +114,16 @@ package blh_sched_tb_pkg;
       state = SLICE_RECOVER;
       recovering = 1;
       exit_left = draw(20, 80);
+    endfunction
+
+    // Start faulted with a run end kept through a warm reset, and send that
+    // end after the given number of cycles. A recover that comes first is
+    // carried out after it.
+    function void keep_end(blh_result_e kept, int unsigned delay);
+      state = SLICE_FAULTED;
+      kept_pending = 1;
+      kept_result = kept;
+      kept_left = delay;
     endfunction
 
     // End the run through the exit in the given number of cycles, held or not
@@ -210,6 +231,19 @@ package blh_sched_tb_pkg;
             errors++;
           end
           if (ctrl.recover) begin
+            recover_seen = 1;
+          end
+          if (kept_pending) begin
+            if (kept_left != 0) begin
+              kept_left--;
+            end else begin
+              status.done.valid = 1'b1;
+              status.done.result = kept_result;
+              dones++;
+              kept_pending = 0;
+            end
+          end else if (recover_seen) begin
+            recover_seen = 0;
             state = SLICE_RECOVER;
             exit_left = draw(knobs.exit_min, knobs.exit_max);
           end
@@ -220,7 +254,7 @@ package blh_sched_tb_pkg;
       status.stopped = stopped;
       status.faulted = (state == SLICE_FAULTED);
       status.recovering = recovering;
-      status.guarded = recovering;
+      status.guarded = recovering || kept_pending;
       status.out_of_service = status.busy || status.faulted;
 
       // Show a free slice until the status has come back after reset

@@ -72,9 +72,11 @@ class sched_test;
     reset_with(recover_mask, '0);
   endtask
 
-  // Reset with the given slices in recovery and safety-manager requests
-  // raised in the first cycle after release
-  task reset_with(logic [P-1:0] recover_mask, logic [P-1:0] request_mask);
+  // Reset with the given slices in recovery, safety-manager requests raised
+  // in the first cycle after release, and the given slices faulted with a
+  // kept RESET_TIMEOUT end
+  task reset_with(logic [P-1:0] recover_mask, logic [P-1:0] request_mask,
+                  logic [P-1:0] kept_mask = '0);
     agents_on = 0;
     vif.rst_n <= 1'b0;
     vif.sm_test_req <= '0;
@@ -91,6 +93,8 @@ class sched_test;
       slices[p].clear();
       if (recover_mask[p]) begin
         slices[p].begin_recovery();
+      end else if (kept_mask[p]) begin
+        slices[p].keep_end(RESULT_RESET_TIMEOUT, STATUS_LAG + KEPT_END_LEAD);
       end
     end
     access.busy  = 0;
@@ -733,6 +737,48 @@ class sched_test;
       drain($sformatf("repriced end, offset %0d", offset));
     end
     knobs.stop_delay_max = 8;
+  endtask
+
+  // After a warm reset a faulted slice sends the RESET_TIMEOUT end it kept
+  // while its faulted status already shows. A recover command is placed at
+  // every cycle around the arrival of that end, so that in one round the
+  // scheduler takes the command in the cycle before the end arrives. The
+  // recover must then wait until the end's fault report has been taken.
+  task recover_meets_end();
+    int unsigned p;
+    int unsigned met;
+    int unsigned recovers;
+    int unsigned waited;
+    p = P - 1;
+    $display("[%0d] recover command meeting a kept faulted end", scoreboard.cycle);
+    knobs.fail_percent = 0;
+    knobs.reset_timeout_percent = 0;
+    met = 0;
+    for (int unsigned offset = 0; offset < KEPT_END_LEAD + 6; offset++) begin
+      reset_with('0, '0, P'(1) << p);
+      waited = 0;
+      while (!vif.sched_status[p].faulted && (waited < 50)) begin
+        cycles(1);
+        waited++;
+      end
+      expect_true(vif.sched_status[p].faulted, "recover meets end: slice faulted after reset");
+      cycles(offset);
+      recovers = scoreboard.recovers[p];
+      sw_recover(P'(1) << p);
+      waited = 0;
+      while ((scoreboard.recovers[p] == recovers) && (waited < 200)) begin
+        cycles(1);
+        waited++;
+      end
+      expect_true(scoreboard.recovers[p] == recovers + 1,
+                  $sformatf("recover meets end: one recover sent (offset %0d)", offset));
+      met += scoreboard.recovers_at_end[p];
+      drain($sformatf("recover meets end, offset %0d", offset));
+      expect_true(slices[p].state == sched_slice_stub::SLICE_IDLE,
+                  $sformatf("recover meets end: slice recovered (offset %0d)", offset));
+    end
+    $display("  recover taken in the cycle before the kept end in %0d rounds", met);
+    expect_true(met != 0, "recover meets end: a recover taken in the cycle before the end");
   endtask
 
   // Aborts that wait behind a busy end slot keep no request that never came
