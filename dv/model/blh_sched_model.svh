@@ -70,8 +70,11 @@ class blh_sched_world;
   longint unsigned refuse_due_age;
   longint unsigned hold_due_age;
   // Cycles since each partition could last be refused for budget; a burst
-  // of ends leaves one per cycle, so a refusal can be reported that late
+  // of ends leaves one per cycle, so a refusal can be reported that late.
+  // Past the refusal window the age reads '1, so that states merge again.
   longint unsigned refusable_age[];
+  // A refusal taken as decided whose end has not shown yet
+  bit refusal_owed[];
   blh_sched_input unseen[$];
   // Partition whose own state refused the last admission or resume, -1 if
   // none; not part of the state
@@ -102,6 +105,7 @@ class blh_sched_world;
     cancel_age = new[parts];
     refusable_age = new[parts];
     foreach (refusable_age[p]) refusable_age[p] = '1;
+    refusal_owed = new[parts];
     budget = 'hFFFF;
     enforced = 'hFFFF;
     hold_limit = 64'hFFFF_FFFF;
@@ -137,6 +141,7 @@ class blh_sched_world;
     copy.refuse_due_age = refuse_due_age;
     copy.hold_due_age = hold_due_age;
     copy.refusable_age = refusable_age;
+    copy.refusal_owed = refusal_owed;
     copy.unseen = unseen;
   endfunction
 
@@ -161,7 +166,8 @@ class blh_sched_world;
       recovering[p],
       recover_due[p],
       budget_ending[p],
-      request_behind[p]
+      request_behind[p],
+      refusal_owed[p]
     };
   endfunction
 
@@ -169,7 +175,13 @@ class blh_sched_world;
     return (hash ^ value) * 64'h0000_0100_0000_01B3;
   endfunction
 
-  // Hash of the state, to merge equal worlds
+  // Whether a late refusal of p may still end its request
+  function bit refusal_open(int unsigned p);
+    return refusable_age[p] != '1;
+  endfunction
+
+  // Hash of the state, to merge equal worlds. The age of an open refusal
+  // window and of a cancel waiting for its end are left out, see absorb.
   function longint unsigned hash();
     hash = 64'hCBF2_9CE4_8422_2325;
     hash = mix(hash, budget);
@@ -177,13 +189,14 @@ class blh_sched_world;
     hash = mix(hash, hold_limit);
     for (int unsigned p = 0; p < parts; p++) begin
       hash = mix(hash, packed_fields(p));
+      hash = mix(hash, 64'(refusal_open(p)));
       hash = mix(hash, hold_age[p]);
-      hash = mix(hash, cancel_age[p]);
     end
     foreach (unseen[i]) hash = mix(hash, unseen[i].id);
   endfunction
 
-  // Return 1 if both worlds hold the same state
+  // Return 1 if both worlds hold the same state, apart from the ages that
+  // absorb joins
   function bit same(blh_sched_world other);
     if (budget != other.budget || enforced != other.enforced || hold_limit != other.hold_limit) begin
       return 0;
@@ -193,13 +206,28 @@ class blh_sched_world;
               p
           ) != other.packed_fields(
               p
-          ) || hold_age[p] != other.hold_age[p] || cancel_age[p] != other.cancel_age[p]) begin
+          ) || hold_age[p] != other.hold_age[p] || refusal_open(
+              p
+          ) != other.refusal_open(
+              p
+          )) begin
         return 0;
       end
     end
     if (unseen.size() != other.unseen.size()) return 0;
     foreach (unseen[i]) if (unseen[i].id != other.unseen[i].id) return 0;
     return 1;
+  endfunction
+
+  // Join a world that is the same as this one. Their refusal windows and
+  // cancel waits differ only by when each took the input that opened them,
+  // within the input latency, so keep the youngest age, which accepts a late
+  // end longest. Counting them apart multiplied the states per partition.
+  function void absorb(blh_sched_world other);
+    for (int unsigned p = 0; p < parts; p++) begin
+      if (other.refusable_age[p] < refusable_age[p]) refusable_age[p] = other.refusable_age[p];
+      if (other.cancel_age[p] < cancel_age[p]) cancel_age[p] = other.cancel_age[p];
+    end
   endfunction
 
   // Sum of the costs that count against the budget
@@ -214,6 +242,11 @@ class blh_sched_world;
   function longint unsigned unheld();
     unheld = 0;
     for (int unsigned p = 0; p < parts; p++) if (running[p] && !held[p]) unheld += run_cost[p];
+  endfunction
+
+  // Cycles after the last chance of a refusal in which its end may still show
+  function longint unsigned refusal_window();
+    return parts + 8;
   endfunction
 
   function bit decrease_pending();
@@ -285,6 +318,7 @@ class blh_sched_world;
             refused.pending[q] = 0;
             refused.request_behind[q] = 0;
             refused.refusable_age[q] = 0;
+            refused.refusal_owed[q] = 1;
             refused.budget = item.value;
             extra.push_back(refused);
             refusable_age[q] = 0;
@@ -363,13 +397,23 @@ class blh_sched_world;
       if (pending[p] && !running[p] && cost[p] > budget) begin
         refuse_due = 1;
         refusable_age[p] = 0;
-      end else if (refusable_age[p] != '1) begin
+      end else if (refusable_age[p] < refusal_window()) begin
         refusable_age[p]++;
+      end else begin
+        refusable_age[p] = '1;
       end
     end
     admit_due_age  = admit_due ? admit_due_age + 1 : 0;
     refuse_due_age = refuse_due ? refuse_due_age + 1 : 0;
     hold_due_age   = unheld() > budget ? hold_due_age + 1 : 0;
+  endfunction
+
+  // Whether a refusal taken as decided has let its window pass without an end
+  function bit refusal_lost();
+    for (int unsigned p = 0; p < parts; p++) begin
+      if (refusal_owed[p] && refusable_age[p] == '1) return 1;
+    end
+    return 0;
   endfunction
 
   function string hold_error(int unsigned p);
@@ -459,7 +503,7 @@ class blh_sched_world;
     end
     if (result == 2 && cancel_due[p]) return "";
     if (result == 3 && pending[p] && cost[p] > budget) return "";
-    if (result == 3 && refusable_age[p] <= parts + 8) return "";
+    if (result == 3 && refusable_age[p] <= refusal_window()) return "";
     if ((faulted[p] || recovering[p] || recover_due[p]) && (result == 7 || result == 8)) return "";
     return "no cancelled request or budget refusal to end";
   endfunction
@@ -476,6 +520,7 @@ class blh_sched_world;
       if (result != 0) report_pending[p] = 1;
     end else if (result == 2 && cancel_due[p]) begin
       cancel_due[p] = 0;
+      cancel_age[p] = 0;
     end else if (result == 3 && pending[p]) begin
       pending[p] = 0;
       refuse_due_age = 0;
@@ -484,7 +529,10 @@ class blh_sched_world;
       report_pending[p] = 1;
       recover_due[p] = (result == 7) && faulted[p];
     end
-    if (!admitted && result == 3) refusable_age[p] = '1;
+    if (!admitted && result == 3) begin
+      refusable_age[p] = '1;
+      refusal_owed[p] = 0;
+    end
     request_behind[p] = 0;
     settle();
   endfunction
@@ -508,8 +556,10 @@ class blh_sched_model;
   // Caps on the states kept and on the variants of one state per event
   int unsigned max_worlds = 4096;
   int unsigned max_expand = 1024;
-  // Extra cycles allowed for the hold limit and progress checks
+  // Extra cycles allowed for the hold limit and progress checks, and for the
+  // end of a cancelled request
   int unsigned slack = 64;
+  int unsigned cancel_slack = 64;
 
   int unsigned parts;
   int unsigned latency;
@@ -517,6 +567,7 @@ class blh_sched_model;
   int unsigned next_id;
   int unsigned overflows;
   int unsigned peak_worlds;
+  bit refusal_missing;
 
   protected blh_sched_world worlds[$];
   protected longint unsigned abort_cycle[];
@@ -539,10 +590,12 @@ class blh_sched_model;
     copy.max_expand = max_expand;
     copy.strict_order = strict_order;
     copy.slack = slack;
+    copy.cancel_slack = cancel_slack;
     copy.cycle = cycle;
     copy.next_id = next_id;
     copy.overflows = overflows;
     copy.peak_worlds = peak_worlds;
+    copy.refusal_missing = refusal_missing;
     copy.abort_cycle = abort_cycle;
     copy.counted_history = counted_history;
     copy.worlds.delete();
@@ -684,7 +737,12 @@ class blh_sched_model;
       longint unsigned hash = candidates[i].hash();
       bit duplicate = 0;
       if (buckets.exists(hash)) begin
-        foreach (buckets[hash][j]) if (buckets[hash][j].same(candidates[i])) duplicate = 1;
+        foreach (buckets[hash][j]) begin
+          if (!duplicate && buckets[hash][j].same(candidates[i])) begin
+            buckets[hash][j].absorb(candidates[i]);
+            duplicate = 1;
+          end
+        end
       end
       if (!duplicate) begin
         if (kept.size() < max_worlds) begin
@@ -699,21 +757,46 @@ class blh_sched_model;
     return kept;
   endfunction
 
+  // Drop the states that took a cancel or a refusal as decided whose end
+  // never came, as long as other states remain. A cancel that no state
+  // explains lapses, and the testbench's cancel deadline reports it. A
+  // refusal that no state explains is reported by check_progress.
+  protected function void drop_unfulfilled(bit lapsed[]);
+    blh_sched_world kept[$];
+    blh_sched_world lapsed_only[$];
+    foreach (worlds[i]) begin
+      if (!worlds[i].refusal_lost()) begin
+        if (!lapsed[i]) kept.push_back(worlds[i]);
+        else lapsed_only.push_back(worlds[i]);
+      end
+    end
+    if (kept.size() == 0) kept = lapsed_only;
+    if (kept.size() == 0) begin
+      refusal_missing = 1;
+      foreach (worlds[i]) worlds[i].refusal_owed = new[parts];
+      return;
+    end
+    if (kept.size() != worlds.size()) worlds = kept;
+  endfunction
+
   // Advance one clk cycle
   function void tick();
     longint unsigned low = '1;
+    bit lapsed[] = new[worlds.size()];
     cycle++;
-    // Age holds, and let a cancel that gave no done lapse after the slack
+    // Age holds, and let a cancel that gave no done lapse after its slack
     foreach (worlds[i]) begin
       for (int unsigned p = 0; p < parts; p++) begin
         if (worlds[i].held[p]) worlds[i].hold_age[p]++;
         if (p == 0) worlds[i].age_obligations();
-        if (worlds[i].cancel_due[p] && ++worlds[i].cancel_age[p] > slack) begin
+        if (worlds[i].cancel_due[p] && ++worlds[i].cancel_age[p] > cancel_slack) begin
           worlds[i].cancel_due[p] = 0;
           worlds[i].cancel_age[p] = 0;
+          lapsed[i] = 1;
         end
       end
     end
+    drop_unfulfilled(lapsed);
     force_seen();
     foreach (worlds[i]) if (worlds[i].counted() < low) low = worlds[i].counted();
     counted_history.push_back(low);
@@ -982,6 +1065,7 @@ class blh_sched_model;
   // past its hold limit. Call once per cycle after tick.
   function string check_progress();
     string reason = "";
+    if (refusal_missing) return $sformatf("cycle %0d BUDGET refusal taken as decided never ended", cycle);
     foreach (worlds[i]) begin
       string world_reason = "";
       if (worlds[i].admit_due_age > slack) world_reason = "admission overdue";

@@ -208,6 +208,9 @@ class sched_scoreboard;
     // Admissions wait behind one snapshot at a time, which the slow snapshot
     // phase stretches to about a hundred cycles
     model.slack = 400;
+    // A cancel ends within the cancel deadline checked below, so a state that
+    // still waits for one after that is dropped
+    model.cancel_slack = 2 * P + 8 + model_latency;
     // Cap the states so that a run stays short; dropping any fails the test.
     // The snapshot handshake crosses two unit port registers each way, which
     // keeps more admissions open at once in the large build.
