@@ -162,7 +162,7 @@ coverage_dats = $(call coverage_top_dats,$(1)) $(call coverage_slice_dats,$(1)) 
 	$(DIAG_BUILD_DIR)/record-$(1)/coverage.dat \
 	$(FABRIC_OUT)/$(1)/coverage.dat \
 	$(PART_SEQ_OUT)/$(1)/coverage.dat \
-	$(SCHED_BUILD_DIR)/$(1)/coverage.dat \
+	$(foreach seed,$(SCHED_SEEDS),$(SCHED_BUILD_DIR)/$(1)/seed$(seed)/coverage.dat) \
 	$(foreach spec,$(COMMON_TESTS),$(if $(filter $(1),$(call coverage_build,$(spec))),\
 	  build/tests/$(1)/$(call coverage_name,$(spec))/coverage.dat))
 

@@ -3,7 +3,8 @@
 include dv/coverage/coverage.mk
 
 SCHED_BUILD_DIR ?= build/sched
-SCHED_SEED ?= 1
+# Seeds run in each build, or the one given as SCHED_SEED
+SCHED_SEEDS ?= $(or $(SCHED_SEED),1 2)
 SCHED_VERILATOR ?= verilator
 SCHED_BUILDS := small large
 
@@ -46,9 +47,12 @@ $(SCHED_BUILD_DIR)/%/Vblh_sched_tb: $(SCHED_RTL) $(SCHED_TB_DEPS) rtl/build/%/bl
 		rtl/build/$*/blh_build_pkg.sv $(SCHED_RTL) $(SCHED_TB) $(COVERAGE_SOURCES)
 
 test-sched-%: $(SCHED_BUILD_DIR)/%/Vblh_sched_tb
-	@echo "== run scheduler unit test ($*)"
-	@rm -f $(SCHED_BUILD_DIR)/$*/coverage.dat; \
-		$< +seed=$(SCHED_SEED) $(call coverage_file,$(SCHED_BUILD_DIR)/$*/coverage.dat) \
-		> $(SCHED_BUILD_DIR)/$*/run.log 2>&1; \
-		status=$$?; cat $(SCHED_BUILD_DIR)/$*/run.log; \
-		test $$status -eq 0 && grep -q '^PASS: scheduler unit test' $(SCHED_BUILD_DIR)/$*/run.log
+	@for seed in $(SCHED_SEEDS); do \
+		echo "== run scheduler unit test ($*, seed $$seed)"; \
+		out=$(SCHED_BUILD_DIR)/$*/seed$$seed; mkdir -p $$out; rm -f $$out/coverage.dat; \
+		start=$$(date +%s); \
+		$< +seed=$$seed $(call coverage_file,$$out/coverage.dat) > $$out/run.log 2>&1; \
+		status=$$?; cat $$out/run.log; \
+		echo "== scheduler unit test ($*, seed $$seed) took $$(( $$(date +%s) - start )) s"; \
+		test $$status -eq 0 && grep -q '^PASS: scheduler unit test' $$out/run.log || exit 1; \
+	done
