@@ -62,23 +62,21 @@ class blh_top_tests;
       "dr01_top": dr01_top();
       "overhead": overhead();
       "sample_kyupy": sample_kyupy();
-      "ate_run": ate_run();
-      "tap_openocd": tap_openocd();
-      "invariants_random": invariants_random();
       default: begin
         bit handled = 0;
+        if (!handled) dispatch_clock(handled);
         if (!handled) dispatch_depth(handled);
         if (!handled) dispatch_ate(handled);
         if (!handled) dispatch_diag(handled);
+        if (!handled) dispatch_results(handled);
         if (!handled) dispatch_random(handled);
         if (!handled) dispatch_reset(handled);
-        if (!handled) dispatch_tap(handled);
-        if (!handled) dispatch_cov(handled);
-        if (!handled) dispatch_dr16(handled);
-        if (!handled) dispatch_access(handled);
         if (!handled) dispatch_reset_inputs(handled);
-        if (!handled) dispatch_gaps(handled);
-        if (!handled) dispatch_warm_done(handled);
+        if (!handled) dispatch_recovery(handled);
+        if (!handled) dispatch_abort(handled);
+        if (!handled) dispatch_sched(handled);
+        if (!handled) dispatch_tap(handled);
+        if (!handled) dispatch_access(handled);
         if (!handled) blh_top_log::error($sformatf("no test named %s", name));
       end
     endcase
@@ -300,18 +298,19 @@ class blh_top_tests;
     if (measured[0] > 8) blh_top_log::error($sformatf("overhead %0d above 8", measured[0]));
   endtask
 
-  `include "blh_top_tests_ext.svh"
+  `include "blh_top_sample.svh"
+  `include "blh_top_tests_clock.svh"
   `include "blh_top_tests_depth.svh"
   `include "blh_top_tests_ate.svh"
   `include "blh_top_tests_diag.svh"
+  `include "blh_top_tests_results.svh"
   `include "blh_top_tests_random.svh"
   `include "blh_top_tests_random_phases.svh"
   `include "blh_top_tests_reset.svh"
-  `include "blh_top_tests_tap.svh"
-  `include "blh_top_tests_cov.svh"
-  `include "blh_top_tests_dr16.svh"
-  `include "blh_top_tests_access.svh"
   `include "blh_top_tests_reset_inputs.svh"
-  `include "blh_top_tests_gaps.svh"
-  `include "blh_top_tests_warm_done.svh"
+  `include "blh_top_tests_sched.svh"
+  `include "blh_top_tests_recovery.svh"
+  `include "blh_top_tests_abort.svh"
+  `include "blh_top_tests_tap.svh"
+  `include "blh_top_tests_access.svh"
 endclass

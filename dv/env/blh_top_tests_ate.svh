@@ -8,6 +8,7 @@ int unsigned ate_owner_partition[];
 task dispatch_ate(output bit handled);
   handled = 1;
   case (name)
+    "ate_run": ate_run();
     "ate_abort": ate_abort();
     "ate_groups": ate_groups();
     "ate_concurrent": ate_concurrent();
@@ -631,4 +632,89 @@ task ate_random_run(int unsigned seed, int unsigned index);
   ate_finish(run, MODEL_PASS, what);
   stalling = 0;
   env.wait_cycles(1);
+endtask
+
+// ATE run with every output word checked, the final unload included (DR-07)
+task ate_run();
+  blh_top_run run;
+  blh_top_done_t done;
+  blh_ate_word_t words[$];
+  bit owner_enable[];
+  int unsigned owner_partition[];
+  bit seen;
+  int unsigned result;
+  int unsigned count;
+  int unsigned width;
+  int unsigned p = GENERIC_PART;
+  int unsigned wrong = 0;
+
+  program_globals();
+  run = generic_run(p, 2, 2, 2, 6, 0);
+  run.cfg.ate_mode = 1'b1;
+  run.cfg.ate_count_code = (GROUPS > 1) ? 1 : 0;
+  run.cfg.ate_base = (GROUPS > 1) ? 2 : 0;
+  run.cfg.ate_init_cycles = 3;
+  run.compute();
+  count = run.cfg.ate_groups();
+  width = run.cfg.ate_width();
+
+  // Hand the groups to the partition
+  owner_enable = new[GROUPS];
+  owner_partition = new[GROUPS];
+  for (int unsigned g = 0; g < GROUPS; g++) begin
+    owner_enable[g] = (g >= run.cfg.ate_base && g < run.cfg.ate_base + count);
+    owner_partition[g] = owner_enable[g] ? p : 0;
+    env.apb.write(blh_top_regs::ate_owner(g), owner_enable[g] ? (32'h100 | p) : 32'h0);
+  end
+  env.program_config(run);
+  env.program_table(run);
+  result = run.model.outcome(run.expected_crc, owner_enable, owner_partition);
+  blh_top_log::check("model outcome of the ATE run", result, MODEL_PASS);
+
+  // Run with random valid and ready on the groups
+  env.ate.load_stream(run.ate_stream, run.cfg.ate_base, count);
+  blh_top_log::info($sformatf(
+                    "ATE run: %0d groups from %0d, %0d input words, %0d output words",
+                    count,
+                    run.cfg.ate_base,
+                    run.ate_stream.size(),
+                    run.model.ate_out.size()
+                    ));
+  env.arm(run, 0);
+  env.sm.request(p);
+  env.wait_done(p, 400000, done, seen);
+  if (seen) begin
+    blh_top_log::check("ATE sm_result", done.result, result);
+    env.wait_released(p);
+    env.scoreboard.check_complete(p);
+  end
+  env.disarm(p);
+  env.wait_cycles(20);
+
+  // Check every input beat taken and every output word
+  for (int unsigned j = 0; j < count; j++) begin
+    blh_top_log::check($sformatf("ATE group %0d input beats taken", run.cfg.ate_base + j),
+                       env.ate.in_taken[run.cfg.ate_base+j], run.ate_stream.size());
+  end
+  env.ate.output_words(run.cfg.ate_base, count, words);
+  blh_top_log::check("ATE output words", words.size(), run.model.ate_out.size());
+  foreach (run.model.ate_out[i]) begin
+    blh_model_ate_out_t item = run.model.ate_out[i];
+    if (i >= words.size()) break;
+    if (((words[i] ^ item.word) & ~item.unknown) != '0) begin
+      wrong++;
+      if (wrong <= 4) begin
+        blh_top_log::error($sformatf(
+                           "ATE output word %0d (pattern %0d shift %0d): %h, model %h",
+                           i,
+                           item.pattern,
+                           item.shift,
+                           words[i],
+                           item.word
+                           ));
+      end
+    end
+  end
+  blh_top_log::info($sformatf("ATE run: %0d output words checked, %0d wrong", words.size(), wrong));
+  env.check_outcome(run, result, 0);
 endtask

@@ -6,6 +6,8 @@ task dispatch_tap(output bit handled);
   case (name)
     "tap_regs": tap_regs();
     "tap_trst_stop": tap_trst_stop();
+    "tap_openocd": tap_openocd();
+    "tap_pause": tap_pause();
     default: handled = 0;
   endcase
 endtask
@@ -637,4 +639,174 @@ task tap_trst_stop();
   pins_release();
   env.apb.write(REG_LOG_STALL_LIMIT, 32'h0100);
   blh_top_log::info($sformatf("%0d tdo_en mismatches", pin_tdo_en_errors));
+endtask
+
+// OpenOCD drives the TAP over remote_bitbang
+task tap_openocd();
+  string cfg_path;
+  string log_path;
+  string command;
+  string line;
+  int port;
+  int file;
+  int unsigned commands;
+  bit quit;
+  bit passed = 0;
+  bit [31:0] idcode;
+  bit [31:0] word;
+
+  if (!$value$plusargs("OPENOCD_CFG=%s", cfg_path)) cfg_path = "dv/tests/cases/blh_openocd.cfg";
+  log_path = {out_dir, "/openocd.log"};
+
+  // Check the agent's own IDCODE scan first
+  env.tap.reset();
+  env.tap.read_idcode(idcode);
+  blh_top_log::check("IDCODE from the TAP agent", idcode, 32'h1B1E_0001);
+  env.tap.write(blh_top_regs::part_cost(2), 32'h0000_0235);
+  env.tap.read(blh_top_regs::part_cost(2), word);
+  blh_top_log::check("PART_COST written and read by the TAP agent", word, 32'h0000_0235);
+  env.apb.read_check(blh_top_regs::part_cost(2), 32'h0000_0235, '1, "PART_COST written over TAP");
+
+  // Repeat with tck stopped at random points, as OpenOCD's adapter stops it
+  env.tap.stop_tck = 1;
+  for (int unsigned i = 0; i < 4; i++) begin
+    bit [31:0] value = 32'h0000_0100 | (32'h11 * (i + 1));
+    env.tap.write(blh_top_regs::part_cost(3), value);
+    env.tap.read(blh_top_regs::part_cost(3), word);
+    blh_top_log::check("PART_COST over TAP with tck stops", word, value);
+    env.apb.read_check(blh_top_regs::part_cost(3), value, '1,
+                       "PART_COST written over TAP with tck stops");
+  end
+  env.tap.stop_tck = 0;
+
+  // Pulse trst_n after an access with tck stopped, then write at once
+  env.tap.stop();
+  env.wait_cycles(20);
+  env.tap.reset();
+  env.tap.read_idcode(idcode);
+  blh_top_log::check("IDCODE after trst_n", idcode, 32'h1B1E_0001);
+  env.tap.write(blh_top_regs::part_cost(3), 32'h0000_0377);
+  env.apb.read_check(blh_top_regs::part_cost(3), 32'h0000_0377, '1,
+                     "PART_COST written over TAP just after trst_n");
+  env.tap.stop();
+
+  // Start OpenOCD against the DPI-C server
+  env.tap.trace = $test$plusargs("TAP_TRACE");
+  port = blh_rbb_open(0);
+  if (port <= 0) begin
+    blh_top_log::error("remote_bitbang server could not listen on 127.0.0.1");
+    return;
+  end
+  command = $sformatf("openocd -c 'set BLH_PORT %0d' -f %s > %s 2>&1 &", port, cfg_path, log_path);
+  blh_top_log::info($sformatf("remote_bitbang on 127.0.0.1:%0d, running %s", port, command));
+  void'($system(command));
+  env.tap.serve_remote(2_000_000, commands, quit);
+  blh_rbb_close();
+  blh_top_log::info($sformatf("OpenOCD sent %0d commands", commands));
+  if (!quit) blh_top_log::error("OpenOCD did not close the connection");
+
+  // Read OpenOCD's verdict from its log once it has exited
+  void'($system("sleep 1"));
+  file = $fopen(log_path, "r");
+  if (file == 0) begin
+    blh_top_log::error($sformatf("cannot read %s", log_path));
+  end else begin
+    while ($fgets(
+        line, file
+    )) begin
+      if (line.len() > 4 && line.substr(0, 3) == "BLH ") $write("openocd: %s", line);
+      if (line == "BLH OPENOCD PASS\n") passed = 1;
+    end
+    $fclose(file);
+  end
+  if (!passed) blh_top_log::error("OpenOCD did not report BLH OPENOCD PASS");
+
+  // Check the value OpenOCD wrote over APB
+  env.apb.read(blh_top_regs::HOLD_LIMIT, word);
+  blh_top_log::check("HOLD_LIMIT written by OpenOCD, read over APB", word, 32'h5EED_B175);
+endtask
+
+// ---------------------------------------------------------------------------
+// TAP pause states
+// ---------------------------------------------------------------------------
+
+// Step the TAP through a list of TMS values
+task pin_walk(string path);
+  foreach (path[i]) pin_tms(path[i] == "1");
+endtask
+
+// Shift bits of a register with TMS low, the last one optionally leaving
+task pin_shift_part(int unsigned first, int unsigned count, bit [63:0] data_in, bit leave,
+                    inout bit [63:0] data_out);
+  bit tdo;
+  for (int unsigned i = first; i < first + count; i++) begin
+    pin_tick(leave && i == first + count - 1, data_in[i], tdo);
+    data_out[i] = tdo;
+  end
+endtask
+
+// Take every pause and exit-2 state and the arcs that ordinary scans skip,
+// with scans split across the pauses that must still shift and update as one
+task tap_pause();
+  bit [63:0] data_out;
+  bit [63:0] request;
+  bit [31:0] rdata;
+  bit error;
+  bit core_in_reset;
+  bit [31:0] value = 32'h0000_3A5C;
+
+  pins_take();
+  pin_trst(1'b0);
+  #100ns;
+  env.tap.vif.remote_tms = 1'b1;
+  #10ns;
+  pin_trst(1'b1);
+  pin_idle_from_reset();
+
+  // IDCODE through Capture-DR to Exit1-DR, a pause, then the whole shift
+  blh_top_log::info("IDCODE scan with a pause before the shift");
+  pin_walk("101010");
+  data_out = '0;
+  pin_shift_part(0, 32, 64'(0), 1, data_out);
+  blh_top_log::check("IDCODE after a pause", data_out[31:0], TAP_IDCODE);
+
+  // Leave through Pause-DR, Exit2-DR and Update-DR, then Select-IR to reset
+  pin_walk("011111");
+  if (pin_state != TAP_TLR) blh_top_log::error($sformatf("TAP state %0d, wanted reset", pin_state));
+  pin_ir = blh_tap_agent::IR_IDCODE;
+  pin_walk("0");
+
+  // REGACC into IR, paused twice
+  blh_top_log::info("REGACC instruction scan with pauses");
+  pin_walk("1101010");
+  data_out = '0;
+  pin_shift_part(0, 3, 64'(blh_tap_agent::IR_REGACC), 1, data_out);
+  pin_walk("01");
+  if (pin_state != 14) blh_top_log::error($sformatf("TAP state %0d, wanted Exit2-IR", pin_state));
+  pin_walk("0");
+  pin_shift_part(3, 1, 64'(blh_tap_agent::IR_REGACC), 1, data_out);
+  blh_top_log::check("IR capture across a pause", data_out[3:0], 4'b0001);
+  pin_walk("0011");
+  pin_ir = blh_tap_agent::IR_REGACC;
+
+  // A REGACC write split by a pause, entered from Update-IR through Select-DR
+  blh_top_log::info("REGACC write split by a pause");
+  request = '0;
+  request[1:0] = 2'd2;
+  request[17:2] = REG_LOG_STALL_LIMIT;
+  request[49:18] = value;
+  pin_walk("100");
+  pin_shift_part(0, 21, request, 1, data_out);
+  pin_walk("0001");
+  if (pin_state != TAP_EXIT1_DR + 2) begin
+    blh_top_log::error($sformatf("TAP state %0d, wanted Exit2-DR", pin_state));
+  end
+  pin_walk("0");
+  pin_shift_part(21, 29, request, 1, data_out);
+  pin_walk("10");
+  pin_regacc_status(rdata, error, core_in_reset);
+  if (error || core_in_reset) blh_top_log::error("REGACC write split by a pause failed");
+  env.apb.read_check(REG_LOG_STALL_LIMIT, value, '1, "LOG_STALL_LIMIT after a paused TAP write");
+  pins_release();
+  env.apb.write(REG_LOG_STALL_LIMIT, 32'h0100);
 endtask

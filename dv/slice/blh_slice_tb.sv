@@ -143,7 +143,7 @@ module blh_slice_tb;
   // Run the test named by +TEST under a cycle watchdog
   initial begin
     blh_slice_env env;
-    blh_slice_mutant_tests tests;
+    blh_slice_tests tests;
     string name;
     bit known;
     bit finished;

@@ -13,6 +13,5 @@ package blh_slice_tb_pkg;
   `include "blh_slice_monitor.svh"
   `include "blh_slice_env.svh"
   `include "blh_slice_tests.svh"
-  `include "blh_slice_tests_mutants.svh"
 
 endpackage

@@ -87,6 +87,11 @@ class blh_slice_tests;
       "abort_windows": abort_windows();
       "abort_start_faulted": abort_start_faulted();
       "recovery_aborts": recovery_aborts();
+      "tp_en_entry": tp_en_entry();
+      "recovery_status": recovery_status();
+      "rerun_limit": rerun_limit_zero();
+      "rerun_limit_full": rerun_limit_full();
+      "ate_mask_ahead": ate_mask_ahead();
       default: known = 0;
     endcase
   endtask
@@ -1604,5 +1609,9 @@ class blh_slice_tests;
     env.check_counters();
   endtask
 
-  `include "blh_slice_tests_gaps.svh"
+  `include "blh_slice_tests_abort.svh"
+  `include "blh_slice_tests_entry.svh"
+  `include "blh_slice_tests_recovery.svh"
+  `include "blh_slice_tests_rerun.svh"
+  `include "blh_slice_tests_ate.svh"
 endclass

@@ -2,24 +2,24 @@
 
 include dv/coverage/coverage.mk
 
+TOP_TESTS_BIST := bist_e2e bist_wrong_golden bist_x_source dr01_top overhead sample_kyupy
+TOP_TESTS_CLOCK := cov_configs
 TOP_TESTS_DEPTH := depth_bist depth_overhead depth_abort depth_warm_reset depth_por sample_kyupy_depth2
-TOP_TESTS_ATE := ate_abort ate_groups ate_concurrent ate_random
+TOP_TESTS_ATE := ate_run ate_abort ate_groups ate_concurrent ate_random
 TOP_TESTS_DIAG := diag_rerun diag_log_full diag_multi dr09_boundaries
-TOP_TESTS_RANDOM := random_traffic_s1 random_traffic_s2 random_traffic_s3 random_traffic_s4
+TOP_TESTS_RESULTS := result_codes fault_interval_bits fault_intervals
+TOP_TESTS_RANDOM := invariants_random random_traffic_s1 random_traffic_s2 random_traffic_s3 \
+	random_traffic_s4
 TOP_TESTS_RESET := reset_por reset_warm reset_warm_faulted reset_trst reset_warm_short \
-	reset_warm_snapshot reset_warm_sm_inputs
-TOP_TESTS_TAP := tap_regs tap_trst_stop
-TOP_TESTS_COV := apb_tap_same_cycle tap_pause cov_configs abort_sweep quiesce_timeouts budget_held \
-	fault_intervals
-TOP_TESTS_DR16 := dr16_recover_admit dr16_budget_spacing
-TOP_TESTS_GAPS := result_codes fault_interval_bits source_priorities request_meets abort_reset_hold \
-	abort_reset_expiry abort_exit_sweep
-TOP_TESTS_ACCESS := abort_deadline reset_warm_report
-TOP_TESTS_WARM_DONE := reset_warm_done
-TOP_TESTS := bist_e2e bist_wrong_golden bist_x_source dr01_top overhead sample_kyupy ate_run \
-	tap_openocd invariants_random $(TOP_TESTS_DEPTH) $(TOP_TESTS_ATE) $(TOP_TESTS_DIAG) \
-	$(TOP_TESTS_RANDOM) $(TOP_TESTS_RESET) $(TOP_TESTS_TAP) $(TOP_TESTS_COV) $(TOP_TESTS_DR16) \
-	$(TOP_TESTS_ACCESS) $(TOP_TESTS_GAPS) $(TOP_TESTS_WARM_DONE)
+	reset_warm_snapshot reset_warm_sm_inputs reset_warm_done reset_warm_report dr16_recover_admit
+TOP_TESTS_ABORT := abort_sweep abort_deadline abort_reset_hold abort_reset_expiry abort_exit_sweep \
+	quiesce_timeouts
+TOP_TESTS_SCHED := request_meets source_priorities budget_held dr16_budget_spacing
+TOP_TESTS_TAP := tap_regs tap_trst_stop tap_openocd tap_pause
+TOP_TESTS_ACCESS := apb_tap_same_cycle
+TOP_TESTS := $(TOP_TESTS_BIST) $(TOP_TESTS_CLOCK) $(TOP_TESTS_DEPTH) $(TOP_TESTS_ATE) \
+	$(TOP_TESTS_DIAG) $(TOP_TESTS_RESULTS) $(TOP_TESTS_RANDOM) $(TOP_TESTS_RESET) \
+	$(TOP_TESTS_ABORT) $(TOP_TESTS_SCHED) $(TOP_TESTS_TAP) $(TOP_TESTS_ACCESS)
 TOP_TEST ?= $(TOP_TESTS)
 
 # A test named <test>_s<N> for a test listed here runs with seed N

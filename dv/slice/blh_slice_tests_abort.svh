@@ -1,3 +1,5 @@
+// Slice tests of aborts outside a run, included in blh_slice_tests
+
   // ---------------------------------------------------------------------------
   // Aborts that the scheduler never forwards
   // ---------------------------------------------------------------------------

@@ -1,289 +1,18 @@
-// Result codes, request classes and late aborts
+// Scheduler tests of request classes, priorities and the budget, included in blh_top_tests
 
-task dispatch_gaps(output bit handled);
+// Run the test named by +TEST when it belongs here
+task dispatch_sched(output bit handled);
   handled = 1;
   case (name)
-    "result_codes": result_codes();
-    "fault_interval_bits": fault_interval_bits();
-    "source_priorities": source_priorities();
     "request_meets": request_meets();
-    "abort_reset_hold": abort_reset_hold();
-    "abort_exit_sweep": abort_exit_sweep();
-    "abort_reset_expiry": abort_reset_expiry();
+    "source_priorities": source_priorities();
+    "budget_held": budget_held();
+    "dr16_budget_spacing": dr16_budget_spacing();
     default: handled = 0;
   endcase
 endtask
 
-localparam int unsigned GAP_QUIESCE_TIMEOUT = 64;
-localparam int unsigned GAP_RESET_TIMEOUT = 60;
-localparam int unsigned GAP_TIMER_PERIOD = 64;
-
-// Partitions of the request tests: the one under test, its competitor, and
-// a masked partition whose PENDING bit shows a timer expiry
-localparam int unsigned MEET_PART = 1;
-localparam int unsigned MEET_RIVAL = 2;
-localparam int unsigned MEET_WITNESS = 3;
-localparam int unsigned MEET_PRIO = 2;
-localparam int unsigned MEET_RIVAL_PRIO = 1;
-localparam int unsigned MEET_COST = 2;
-localparam int unsigned MEET_BUDGET = 3;
-
-localparam int unsigned CLASS_SAFETY = 0;
-localparam int unsigned CLASS_SOFTWARE = 1;
-localparam int unsigned CLASS_TIMER = 2;
-
-// ---------------------------------------------------------------------------
-// Shared steps
-// ---------------------------------------------------------------------------
-
-// Wait for one run end and check the result, RESULT and the fault report
-task gap_expect_end(int unsigned p, int unsigned result, bit report, string what,
-                    int unsigned limit = 20000, int unsigned interval = 0);
-  blh_top_done_t done;
-  blh_top_report_t item;
-  bit seen;
-  bit [31:0] word;
-  env.wait_done(p, limit, done, seen);
-  if (!seen) return;
-  blh_top_log::check($sformatf("partition %0d sm_result of %s", p, what), done.result, result);
-  env.apb.read(blh_top_regs::window(p, blh_top_regs::RESULT), word);
-  blh_top_log::check($sformatf("partition %0d RESULT of %s", p, what), word[3:0], result);
-  env.wait_report(p, report ? 4000 : 200, item, seen);
-  if (report && !seen) begin
-    blh_top_log::error($sformatf("partition %0d: no fault report for %s", p, what));
-  end else if (report) begin
-    blh_top_log::check($sformatf("partition %0d fault code of %s", p, what), item.code, result);
-    blh_top_log::check($sformatf("partition %0d fault interval of %s", p, what), item.interval,
-                       interval);
-  end else if (seen) begin
-    blh_top_log::error($sformatf("partition %0d: fault report code %0d for %s", p, item.code, what));
-  end
-endtask
-
-bit gap_watch_stop;
-
-// Flag any change at a partition that must stay in mission mode, apart from
-// quiesce_req when allowed, until gap_watch_stop is set
-task gap_watch_mission(int unsigned p, bit quiesce_allowed, string what);
-  bit reported = 0;
-  while (!gap_watch_stop) begin
-    env.wait_cycles(1);
-    if (!reported && (env.part_vif.clamp[p] || env.part_vif.scan_en[p] ||
-                      env.part_vif.reset_req[p] || env.part_vif.cg_en[p] != '1 ||
-                      (!quiesce_allowed && env.part_vif.quiesce_req[p]))) begin
-      blh_top_log::error($sformatf(
-                         "partition %0d touched by %s: quiesce_req %b clamp %b scan_en %b reset_req %b cg_en %b",
-                         p,
-                         what,
-                         env.part_vif.quiesce_req[p],
-                         env.part_vif.clamp[p],
-                         env.part_vif.scan_en[p],
-                         env.part_vif.reset_req[p],
-                         env.part_vif.cg_en[p]
-                         ));
-      reported = 1;
-    end
-  end
-endtask
-
-// Short BIST run, programmed but not requested
-task gap_program(blh_top_run run);
-  run.compute();
-  env.program_config(run);
-  env.program_table(run);
-endtask
-
-function void gap_set_fence(int unsigned p, blh_tb_handshake_knobs_t fence);
-  blh_tb_part_knobs_t knobs = env.part_vif.knobs[p];
-  knobs.fence = fence;
-  env.part_vif.knobs[p] = knobs;
-endfunction
-
-function void gap_set_reset(int unsigned p, blh_tb_handshake_knobs_t reset);
-  blh_tb_part_knobs_t knobs = env.part_vif.knobs[p];
-  knobs.reset = reset;
-  env.part_vif.knobs[p] = knobs;
-endfunction
-
-// ---------------------------------------------------------------------------
-// Every result code at the done port
-// ---------------------------------------------------------------------------
-
-// A request cancelled before admission gives ABORTED and no report
-task code_cancelled(int unsigned p);
-  env.apb.write(blh_top_regs::UPDATE_MASK, 32'h1 << p);
-  env.sm.request(p);
-  env.wait_cycles(8);
-  env.sm.abort(p);
-  gap_expect_end(p, MODEL_ABORTED, 0, "a cancelled request");
-  env.apb.write(blh_top_regs::UPDATE_MASK, 0);
-endtask
-
-// A cost above the budget is refused before admission with no report
-task code_budget(int unsigned p);
-  env.apb.write(blh_top_regs::part_cost(p), 32'h100 | 32'd101);
-  env.scoreboard.cost[p] = 101;
-  env.sm.request(p);
-  gap_expect_end(p, MODEL_BUDGET, 0, "a cost above the budget");
-  env.apb.write(blh_top_regs::part_cost(p), 32'h100 | 32'(2 + p % 3));
-  env.scoreboard.cost[p] = 2 + p % 3;
-endtask
-
-// A wrong EXPECTED_CRC or an illegal setting ends the run at its snapshot
-task code_snapshot_error(int unsigned p, bit illegal);
-  blh_top_run run = generic_run(p, 1, 1, 1, 4, 0);
-  bit [31:0] crc;
-  int unsigned expected;
-  string what = illegal ? "a ratio code of 3" : "a wrong EXPECTED_CRC";
-  if (illegal) run.cfg.ratio_code[0] = 3;
-  gap_program(run);
-  crc = illegal ? run.expected_crc : ~run.expected_crc;
-  env.apb.write(blh_top_regs::window(p, blh_top_regs::EXPECTED_CRC), crc);
-  expected = run.model.outcome(crc);
-  blh_top_log::check($sformatf("model result of %s", what), expected,
-                     illegal ? MODEL_CONFIG : MODEL_CRC);
-  env.sm.request(p);
-  gap_watch_stop = 0;
-  fork
-    gap_watch_mission(p, 0, what);
-    begin
-      gap_expect_end(p, expected, 1, what);
-      gap_watch_stop = 1;
-    end
-  join
-endtask
-
-// A fence that misbehaves gives QUIESCE_TIMEOUT or ACK_STUCK
-task code_fence(int unsigned p, bit stuck);
-  blh_tb_handshake_knobs_t fence = HANDSHAKE_DEFAULT;
-  blh_top_run run = generic_run(p, 1, 1, 1, 4, 0);
-  string what = stuck ? "a quiesce_ack stuck high" : "a quiesce_ack that never rises";
-  gap_program(run);
-  if (stuck) fence.stuck_high = 1'b1;
-  else fence.never_rise = 1'b1;
-  gap_set_fence(p, fence);
-  env.wait_cycles(8);
-  env.sm.request(p);
-  gap_watch_stop = 0;
-  fork
-    gap_watch_mission(p, 1, what);
-    begin
-      gap_expect_end(p, stuck ? MODEL_ACK_STUCK : MODEL_QUIESCE_TIMEOUT, 1, what);
-      gap_watch_stop = 1;
-    end
-  join
-  gap_set_fence(p, HANDSHAKE_DEFAULT);
-  env.wait_cycles(20);
-endtask
-
-// Pop the interval records of a sample-core run
-task gap_drain_sample_records(int unsigned intervals);
-  bit [31:0] info;
-  int unsigned count = 0;
-  forever begin
-    env.apb.read(blh_top_regs::FAILLOG_INFO, info);
-    if (!info[31] || count > intervals) break;
-    if (info[30] || info[27:24] != 0 || info[19:16] >= intervals) begin
-      blh_top_log::error($sformatf("sample partition record %0d: FAILLOG_INFO %h", count, info));
-    end
-    env.apb.write(blh_top_regs::FAILLOG_POP, 32'h1);
-    count++;
-  end
-  if (count > intervals) begin
-    blh_top_log::error($sformatf("sample partition run of %0d intervals left %0d records", intervals,
-                                 count));
-  end
-  blh_top_log::info($sformatf("sample partition run left %0d interval records", count));
-endtask
-
-// A reset_done that never rises faults the partition, and CMD_RECOVER
-// brings it back with RECOVERED
-task code_reset_timeout(int unsigned p);
-  blh_tb_handshake_knobs_t reset = HANDSHAKE_DEFAULT;
-  blh_top_run run = generic_run(p, 1, 2, 2, 4, 0);
-  gap_program(run);
-  reset.never_rise = 1'b1;
-  gap_set_reset(p, reset);
-  env.arm(run);
-  env.sm.request(p);
-  gap_expect_end(p, MODEL_RESET_TIMEOUT, 1, "a reset_done that never rises");
-  env.scoreboard.check_complete(p);
-  env.apb.read_check(blh_top_regs::FAULTED, 32'h1 << p, 32'h1 << p, "FAULTED after the timeout");
-  if (!env.part_vif.clamp[p] || !env.part_vif.reset_req[p] || !env.part_vif.quiesce_req[p]) begin
-    blh_top_log::error($sformatf("partition %0d released its outputs while faulted", p));
-  end
-
-  // The sample core's response is not modelled here, so its interval
-  // records are only checked for partition and kind
-  if (p == 0 && env.part_vif.sample_select) gap_drain_sample_records(run.cfg.intervals);
-
-  // Recover
-  gap_set_reset(p, HANDSHAKE_DEFAULT);
-  env.apb.write(blh_top_regs::CMD_RECOVER, 32'h1 << p);
-  gap_expect_end(p, MODEL_RECOVERED, 1, "CMD_RECOVER");
-  env.wait_released(p);
-  env.disarm(p);
-  env.apb.read_check(blh_top_regs::FAULTED, 0, 32'h1 << p, "FAULTED after CMD_RECOVER");
-endtask
-
-task result_codes();
-  int unsigned full_parts[2] = '{0, GENERIC_PART};
-  program_globals();
-  env.apb.strict_waits = 0;
-  env.apb.write(blh_top_regs::IRQ_ENABLE, 32'h1F);
-  env.apb.write(blh_top_regs::QUIESCE_TIMEOUT, GAP_QUIESCE_TIMEOUT);
-  env.apb.write(blh_top_regs::RESET_TIMEOUT, 400);
-
-  // Codes 4 to 9, then 2 and 3, on the sample partition and a generic one
-  foreach (full_parts[i]) begin
-    int unsigned p = full_parts[i];
-    blh_top_log::info($sformatf("partition %0d: result codes 4 to 9, 2 and 3", p));
-    code_snapshot_error(p, 0);
-    code_snapshot_error(p, 1);
-    code_fence(p, 0);
-    code_reset_timeout(p);
-    code_fence(p, 1);
-    code_cancelled(p);
-    code_budget(p);
-  end
-
-  // Codes 4, 9, 2 and 4 again set and clear every result bit of the others
-  for (int unsigned p = 0; p < PARTS; p++) begin
-    if (p == 0 || p == GENERIC_PART) continue;
-    blh_top_log::info($sformatf("partition %0d: result codes 4, 9, 2 and 4", p));
-    code_snapshot_error(p, 0);
-    code_fence(p, 1);
-    code_cancelled(p);
-    code_snapshot_error(p, 0);
-  end
-
-  // Each partition still passes a run
-  env.apb.write(blh_top_regs::QUIESCE_TIMEOUT, 32'hFFFF);
-  env.apb.write(blh_top_regs::RESET_TIMEOUT, 32'hFFFF);
-  program_and_run(generic_run(GENERIC_PART, 1, 2, 2, 4, 0));
-endtask
-
-// ---------------------------------------------------------------------------
-// Lowest failing interval on the fault port
-// ---------------------------------------------------------------------------
-
-// Reports name intervals 5, 9 and 6, then 0 for a CRC error, so the upper
-// bits of sm_fault_interval rise and fall
-task fault_interval_bits();
-  bit [15:0] failing[3] = '{16'h0020, 16'h0A00, 16'h0440};
-  int unsigned lowest[3] = '{5, 9, 6};
-  program_globals();
-  env.apb.write(blh_top_regs::IRQ_ENABLE, 32'h1F);
-  foreach (failing[i]) begin
-    blh_top_run run = generic_run(GENERIC_PART, 12, 2, 2, 6, 0);
-    run.golden_flip = failing[i];
-    blh_top_log::info($sformatf("run of 12 intervals with goldens %h flipped", failing[i]));
-    program_and_run(run);
-    blh_top_log::check("model bitmap", run.model.fail_bitmap, failing[i]);
-    blh_top_log::check("model lowest failing interval", run.model.lowest_fail(), lowest[i]);
-  end
-  code_snapshot_error(GENERIC_PART, 0);
-endtask
+localparam int unsigned ROUND_TRIP = blh_pkg::FABRIC_ROUND_TRIP;
 
 // ---------------------------------------------------------------------------
 // Request classes
@@ -1049,230 +778,424 @@ task source_priorities();
 endtask
 
 // ---------------------------------------------------------------------------
-// Aborts while the exit waits for reset_done
+// Budget written while a run is held
 // ---------------------------------------------------------------------------
 
-// Wait until the exit holds reset_req low because reset_done is still high
-task gap_wait_exit_hold(int unsigned p, output bit reached);
-  int unsigned steady = 0;
-  reached = 0;
-  for (int unsigned waited = 0; waited < 40000 && steady < 12; waited++) begin
-    env.wait_cycles(1);
-    if (env.part_vif.clamp[p] && !env.part_vif.scan_en[p] && !env.part_vif.reset_req[p] &&
-        env.part_vif.reset_done[p] && env.part_vif.cg_en[p] == '0 &&
-        env.scoreboard.shift_index[p] == env.scoreboard.expected[p].shifts.size()) begin
-      steady++;
-    end else begin
-      steady = 0;
-    end
-  end
-  reached = (steady >= 12);
-  if (!reached) blh_top_log::error($sformatf("partition %0d: exit never waited for reset_done", p));
-endtask
-
-// An abort while reset_done is still high from before the request. The
-// request must not rise until reset_done falls, then the exit completes.
-task abort_before_reset_request(int unsigned p);
-  blh_top_run run = generic_run(p, 1, 4, 4, 6, 0);
-  blh_tb_handshake_knobs_t reset = HANDSHAKE_DEFAULT;
-  bit reached;
-  gap_program(run);
-  env.arm(run);
-  env.sm.request(p);
-
-  // Hold reset_done high from mid-run on
-  for (int unsigned waited = 0; waited < 20000 && env.scoreboard.shift_index[p] < 6; waited++) begin
-    env.wait_cycles(1);
-  end
-  reset.stuck_high = 1'b1;
-  gap_set_reset(p, reset);
-  gap_wait_exit_hold(p, reached);
-  if (!reached) return;
-
-  // Abort, and check that nothing moves while reset_done stays high
-  env.part_vif.cfg_stop[p] = 1'b1;
-  env.scoreboard.note_abort(p);
-  env.sm.abort(p);
-  for (int unsigned waited = 0; waited < 100; waited++) begin
-    env.wait_cycles(1);
-    if (env.part_vif.reset_req[p] || !env.part_vif.clamp[p] || env.part_vif.scan_en[p] ||
-        env.sm.vif.done[p]) begin
-      blh_top_log::error($sformatf(
-                         "partition %0d moved after the abort with reset_done high: reset_req %b clamp %b scan_en %b done %b",
-                         p,
-                         env.part_vif.reset_req[p],
-                         env.part_vif.clamp[p],
-                         env.part_vif.scan_en[p],
-                         env.sm.vif.done[p]
-                         ));
-      break;
-    end
-  end
-
-  // Let reset_done fall; the exit then runs to its end
-  gap_set_reset(p, HANDSHAKE_DEFAULT);
-  gap_expect_end(p, MODEL_ABORTED, 1, "an abort while reset_done was high before the request");
-  env.wait_released(p);
-  env.disarm(p);
-  env.part_vif.cfg_stop[p] = 1'b0;
-  env.check_counters();
-endtask
-
-// Run into a reset-done timeout with an abort offset cycles after reset_req
-// rose, or none when offset is negative; return the cycles to sm_done
-task abort_near_reset_expiry(int unsigned p, int offset, output int unsigned done_after);
-  blh_top_run run = generic_run(p, 1, 1, 1, 2, 0);
-  blh_tb_handshake_knobs_t reset = HANDSHAKE_DEFAULT;
+// Two runs of cost 2 under a budget of 3 hold one of them. The budget is then
+// lowered to 2 and raised again while that run is held, and both runs must
+// finish with the model's result.
+task budget_held();
+  blh_top_run runs[2];
   blh_top_done_t done;
   bit seen;
-  longint unsigned raised;
-  longint unsigned ended = 0;
-  string what = (offset < 0) ? "a reset-done timeout" :
-      $sformatf("a reset-done timeout with an abort %0d cycles after reset_req", offset);
-  done_after = 0;
-  gap_program(run);
-  reset.never_rise = 1'b1;
-  gap_set_reset(p, reset);
-  env.arm(run);
-  env.sm.request(p);
-  for (int unsigned waited = 0; waited < 20000 && !env.part_vif.reset_req[p]; waited++) begin
-    env.wait_cycles(1);
+  bit [31:0] held;
+  int unsigned parts[2] = '{1, 2};
+  program_globals();
+
+  foreach (parts[i]) begin
+    int unsigned p = parts[i];
+    env.apb.write(blh_top_regs::part_cost(p), 32'h102);
+    env.scoreboard.cost[p] = 2;
+    runs[i] = generic_run(p, 2, 24, 24, 8, 0);
+    runs[i].compute();
+    env.program_config(runs[i]);
+    env.program_table(runs[i]);
+    env.arm(runs[i], 0);
   end
-  raised = env.cycle();
+  foreach (parts[i]) env.sm.request(parts[i]);
+  env.wait_cycles(300);
 
-  // Abort, and note the cycle of sm_done
-  fork
-    begin
-      if (offset > 0) env.wait_cycles(offset - 1);
-      if (offset >= 0) env.sm.abort(p);
-    end
-    begin
-      for (int unsigned waited = 0; waited < 4000 && ended == 0; waited++) begin
-        env.wait_cycles(1);
-        if (env.sm.vif.done[p]) ended = env.cycle();
-      end
-    end
-  join
-  done_after = int'(ended - raised);
-  gap_expect_end(p, MODEL_RESET_TIMEOUT, 1, what);
+  // Hold one run, then lower and raise the budget while it is held
+  env.apb.write(blh_top_regs::BUDGET, 3);
+  env.scoreboard.budget_write(3);
+  held = 0;
+  for (int unsigned cycle = 0; cycle < 2000 && held == 0; cycle++) begin
+    env.wait_cycles(20);
+    env.apb.read(blh_top_regs::HELD, held);
+  end
+  if (held == 0) blh_top_log::error("no run held under a budget of 3");
+  env.apb.write(blh_top_regs::BUDGET, 2);
+  env.scoreboard.budget_write(2);
+  env.wait_cycles(200);
+  env.apb.read(blh_top_regs::HELD, held);
+  if (held == 0) blh_top_log::error("no run held under a budget of 2");
+  env.apb.write(blh_top_regs::BUDGET, 100);
+  env.scoreboard.budget_write(100);
 
-  // The faulted partition holds its outputs and gives no further end
-  for (int unsigned waited = 0; waited < 60; waited++) begin
+  // Both runs finish as the model says
+  foreach (parts[i]) begin
+    int unsigned p = parts[i];
+    env.wait_done(p, 200_000, done, seen);
+    if (seen) begin
+      blh_top_log::check($sformatf("partition %0d sm_result", p), done.result,
+                         runs[i].model.outcome(runs[i].expected_crc));
+    end
+    env.wait_released(p);
+    env.disarm(p);
+  end
+  env.check_counters();
+endtask
+
+// ---------------------------------------------------------------------------
+// Budget writes spaced by fabric round trips
+// ---------------------------------------------------------------------------
+
+// One read of COUNTED, checked once the shift pulses after it are known
+typedef struct {
+  longint unsigned setup;
+  longint unsigned ready;
+  bit [31:0] value;
+} spacing_read_t;
+
+bit spacing_on;
+bit spacing_reader_pause;
+bit spacing_reader_idle;
+int unsigned spacing_parts[$];
+longint unsigned spacing_pulses[PARTS][$];
+spacing_read_t spacing_reads[$];
+int unsigned spacing_budget_values[$];
+int unsigned spacing_reads_checked;
+int unsigned spacing_reads_binding;
+int unsigned spacing_errors;
+
+function void spacing_error(string message);
+  spacing_errors++;
+  if (spacing_errors <= 12) blh_top_log::error(message);
+endfunction
+
+// Record every shift pulse at the scan cells
+task spacing_monitor();
+  while (spacing_on) begin
     env.wait_cycles(1);
-    if (!env.part_vif.clamp[p] || !env.part_vif.reset_req[p] || !env.part_vif.quiesce_req[p] ||
-        env.sm.vif.done[p]) begin
-      blh_top_log::error($sformatf("partition %0d moved while faulted after %s", p, what));
+    foreach (spacing_parts[i]) begin
+      int unsigned p = spacing_parts[i];
+      if (env.part_vif.shift_pulse[p]) spacing_pulses[p].push_back(env.cycle());
+    end
+  end
+endtask
+
+// Return 1 if p shifted at every shift period from first to last
+function bit spacing_continuous(int unsigned p, longint unsigned first, longint unsigned last);
+  longint unsigned previous = 0;
+  bit started = 0;
+  int unsigned period = env.scoreboard.divider[p];
+  foreach (spacing_pulses[p][i]) begin
+    longint unsigned pulse = spacing_pulses[p][i];
+    if (!started) begin
+      if (pulse <= first && (i + 1 == spacing_pulses[p].size() || spacing_pulses[p][i+1] > first))
+      begin
+        started  = 1;
+        previous = pulse;
+      end
+      continue;
+    end
+    if (pulse - previous != period) return 0;
+    if (pulse >= last) return 1;
+    previous = pulse;
+  end
+  return 0;
+endfunction
+
+// Check one COUNTED read. A run that kept shifting at every shift period
+// across the read, from a round trip before it, had not stopped, so its
+// cost must be in the counted sum.
+function void spacing_check_read(spacing_read_t item);
+  int unsigned counted = item.value[15:0];
+  int unsigned enforced = item.value[31:16];
+  int unsigned needed = 0;
+  bit known = 0;
+  foreach (spacing_budget_values[i]) if (spacing_budget_values[i] == enforced) known = 1;
+  if (counted > enforced) begin
+    spacing_error(
+        $sformatf(
+        "COUNTED %h: counted %0d above the enforced budget %0d", item.value, counted, enforced));
+  end
+  if (!known) begin
+    spacing_error($sformatf(
+                  "COUNTED %h: enforced budget %0d was never written", item.value, enforced));
+  end
+  foreach (spacing_parts[i]) begin
+    int unsigned p = spacing_parts[i];
+    if (spacing_continuous(p, item.setup - ROUND_TRIP, item.ready + 1)) begin
+      needed += env.scoreboard.cost[p];
+    end
+  end
+  spacing_reads_checked++;
+  if (needed > 0) spacing_reads_binding++;
+  if (counted < needed) begin
+    spacing_error($sformatf(
+                  "COUNTED %h read in cycles %0d to %0d: counted %0d, but runs of cost %0d kept shifting across the read",
+                  item.value,
+                  item.setup,
+                  item.ready,
+                  counted,
+                  needed
+                  ));
+  end
+endfunction
+
+// Read COUNTED back to back, and check each read once the pulses after it are known
+task spacing_reader();
+  while (spacing_on) begin
+    spacing_read_t item;
+    bit error;
+    if (spacing_reader_pause) begin
+      spacing_reader_idle = 1;
+      env.wait_cycles(1);
+      continue;
+    end
+    spacing_reader_idle = 0;
+    env.apb.transfer(0, blh_top_regs::COUNTED, 0, 0, item.value, error, 0);
+    item.ready = env.cycle() - 1;
+    item.setup = item.ready - 1 - env.apb.last_waits;
+    if (error) spacing_error("COUNTED read refused");
+    spacing_reads.push_back(item);
+    while (spacing_reads.size() > 0 && env.cycle() > spacing_reads[0].ready + 20) begin
+      spacing_check_read(spacing_reads.pop_front());
+    end
+  end
+  spacing_reader_idle = 1;
+endtask
+
+// Write BUDGET in the current cycle; return the cycle its write completes
+task spacing_write(int unsigned value, output longint unsigned done_cycle);
+  bit [31:0] unused;
+  bit error;
+  env.scoreboard.budget_write(value);
+  spacing_budget_values.push_back(value);
+  env.apb.transfer(1, blh_top_regs::BUDGET, value, 4'hF, unused, error, 0, 1);
+  done_cycle = env.cycle() - 1;
+  if (error) spacing_error($sformatf("BUDGET write %0d refused", value));
+endtask
+
+// Write a list of budgets whose writes complete spacing cycles apart, and
+// request a partition from the safety manager as the last one completes
+task spacing_sequence(int unsigned values[$], int unsigned spacing, int request_part = -1);
+  longint unsigned done_cycle;
+  spacing_reader_pause = 1;
+  while (!spacing_reader_idle) env.wait_cycles(1);
+  foreach (values[i]) begin
+    if (i > 0) begin
+      while (env.cycle() < done_cycle + spacing - 2) env.wait_cycles(1);
+    end
+    if (i + 1 == values.size() && request_part >= 0) begin
+      fork
+        begin
+          env.wait_cycles(2);
+          env.sm.vif.test_req[request_part] = 1'b1;
+          env.wait_cycles(1);
+          env.sm.vif.test_req[request_part] = 1'b0;
+        end
+      join_none
+    end
+    spacing_write(values[i], done_cycle);
+  end
+  spacing_reader_pause = 0;
+endtask
+
+// Wait until partition p is held, has stopped and the enforced budget took value
+task spacing_wait_held(int unsigned p, int unsigned value);
+  bit [31:0] held;
+  bit [31:0] counted;
+  for (int unsigned polls = 0; polls < 400; polls++) begin
+    env.apb.read(blh_top_regs::HELD, held);
+    env.apb.read(blh_top_regs::COUNTED, counted);
+    if (held[p] && counted[31:16] == value) return;
+    env.wait_cycles(4);
+  end
+  spacing_error($sformatf(
+                "partition %0d not held at budget %0d: HELD %h COUNTED %h", p, value, held, counted
+                ));
+endtask
+
+// Wait until partition p shifts again
+task spacing_wait_shifting(int unsigned p);
+  for (int unsigned count = 0; count < 4000; count++) begin
+    env.wait_cycles(1);
+    if (env.part_vif.shift_pulse[p]) begin
+      env.wait_cycles(20);
+      return;
+    end
+  end
+  spacing_error($sformatf("partition %0d did not shift again after the budget rose", p));
+endtask
+
+// Return the last shift pulse of p at or before a cycle, 0 if none
+function longint unsigned spacing_last_pulse(int unsigned p, longint unsigned limit);
+  spacing_last_pulse = 0;
+  foreach (spacing_pulses[p][i])
+  if (spacing_pulses[p][i] <= limit) spacing_last_pulse = spacing_pulses[p][i];
+endfunction
+
+// Budget lowered, raised and lowered again with the writes one or two round
+// trips apart while a run is held, and the counted sum checked (DR-16)
+task dr16_budget_spacing();
+  int unsigned a = 1;
+  int unsigned b = 2;
+  int unsigned c = 3;
+  int unsigned cost_a = 3;
+  int unsigned cost_b = 5;
+  int unsigned cost_c = 3;
+  int unsigned high = cost_a + cost_b;
+  int unsigned low = cost_a + cost_c;
+  int unsigned settle;
+  blh_top_run run_a;
+  blh_top_run run_b;
+  blh_top_run run_c;
+  bit reached;
+  longint unsigned rise;
+  longint unsigned lowered;
+
+  env.apb.strict_waits = 1;
+  env.sm.ready_percent = 100;
+  spacing_parts = '{a, b, c};
+
+  // Costs and priorities: b is the lowest running priority and takes the holds
+  for (int unsigned p = 0; p < PARTS; p++) begin
+    env.apb.write(blh_top_regs::part_cost(p), 32'h1);
+    env.scoreboard.cost[p] = 1;
+  end
+  env.apb.write(blh_top_regs::part_cost(a), 32'h300 | cost_a);
+  env.apb.write(blh_top_regs::part_cost(b), 32'h100 | cost_b);
+  env.apb.write(blh_top_regs::part_cost(c), 32'h200 | cost_c);
+  env.scoreboard.cost[a] = cost_a;
+  env.scoreboard.cost[b] = cost_b;
+  env.scoreboard.cost[c] = cost_c;
+  spacing_budget_values.push_back('hFFFF);
+  begin
+    longint unsigned unused;
+    spacing_write(high, unused);
+  end
+
+  // Long runs at divider 4 on a and b, so a COUNTED read fits between two shift pulses
+  run_a = phase_run(a, 4, 80, 10);
+  run_b = phase_run(b, 4, 24, 10);
+  run_c = phase_run(c, 1, 3, 4);
+  foreach (run_a.cfg.pulses[d]) begin
+    run_a.cfg.pulses[d] = 1;
+    run_b.cfg.pulses[d] = 1;
+  end
+  run_a.cfg.divider = 4;
+  run_b.cfg.divider = 4;
+  run_b.cfg.dead_pre = 3;
+  run_b.cfg.dead_post = 3;
+
+  // A hold lands within a capture window and a shift period after it reaches the slice
+  settle = run_b.cfg.dead_pre + run_b.cfg.dead_post + DOMAINS + 4 + run_b.cfg.divider + 3 +
+      2 * ROUND_TRIP + 8;
+  env.scoreboard.budget_settle = settle;
+  env.scoreboard.budget_check = 1;
+
+  // Start a and b, and program c, which is requested later
+  launch(run_a);
+  launch(run_b, 0);
+  run_c.compute();
+  env.program_config(run_c);
+  env.program_table(run_c);
+  wait_phases('{a, b}, '{PHASE_SHIFT, PHASE_SHIFT}, 100000, reached);
+  if (!reached) return;
+  spacing_on = 1;
+  fork
+    spacing_monitor();
+    spacing_reader();
+  join_none
+  blh_top_log::info($sformatf(
+                    "budget %0d, costs %0d/%0d/%0d, round trip %0d cycles, settle %0d cycles",
+                    high,
+                    cost_a,
+                    cost_b,
+                    cost_c,
+                    ROUND_TRIP,
+                    settle
+                    ));
+
+  // Lower, raise and lower again from a settled hold, then as one chain
+  for (int unsigned spacing = ROUND_TRIP; spacing <= 2 * ROUND_TRIP; spacing++) begin
+    if (!env.part_vif.clamp[a] || !env.part_vif.quiesce_req[b]) begin
+      blh_top_log::error($sformatf("partition %0d or %0d ended before spacing %0d", a, b, spacing));
       break;
     end
-  end
-  env.apb.read_check(blh_top_regs::FAULTED, 32'h1 << p, 32'h1 << p, {"FAULTED after ", what});
-  gap_set_reset(p, HANDSHAKE_DEFAULT);
-  env.apb.write(blh_top_regs::CMD_RECOVER, 32'h1 << p);
-  gap_expect_end(p, MODEL_RECOVERED, 1, {"CMD_RECOVER after ", what});
-  env.wait_released(p);
-  env.disarm(p);
-  env.check_counters();
-endtask
+    blh_top_log::info($sformatf("spacing %0d cycles from a settled hold", spacing));
+    spacing_sequence('{low}, 0);
+    spacing_wait_held(b, low);
+    spacing_sequence('{high, low}, spacing);
+    env.wait_cycles(200);
+    spacing_wait_held(b, low);
+    spacing_sequence('{high}, 0);
+    spacing_wait_shifting(b);
 
-// Run to the end at scan-enable depth 3, abort offset cycles after
-// quiesce_req rose when offset is not negative, and return the cycle of the
-// last scan_en fall counted from quiesce_req
-task abort_at_exit(blh_top_run run, int offset, output int unsigned last_fall);
-  int unsigned p = run.partition;
-  longint unsigned raised;
-  longint unsigned aborted = 0;
-  longint unsigned safe = 0;
-  bit scan_en_q = 0;
-  bit ended = 0;
-  string what = (offset < 0) ? "a run at depth 3" :
-      $sformatf("an abort %0d cycles after quiesce_req at depth 3", offset);
-  last_fall = 0;
-  env.arm(run, offset < 0);
-  env.sm.request(p);
-  for (int unsigned waited = 0; waited < 4000 && !env.part_vif.quiesce_req[p]; waited++) begin
-    env.wait_cycles(1);
+    blh_top_log::info($sformatf("spacing %0d cycles as one chain", spacing));
+    spacing_sequence('{low, high, low}, spacing);
+    env.wait_cycles(200);
+    spacing_wait_held(b, low);
+    spacing_sequence('{high}, 0);
+    spacing_wait_shifting(b);
   end
-  raised = env.cycle();
 
-  // Abort at the offset, and note the last scan_en fall and the safe state
-  fork
-    if (offset >= 0) begin
-      while (env.cycle() + 1 < raised + longint'(offset)) env.wait_cycles(1);
-      env.part_vif.cfg_stop[p] = 1'b1;
-      env.scoreboard.note_abort(p);
-      aborted = env.cycle() + 1;
-      env.sm.abort(p);
-    end
-    for (int unsigned waited = 0; waited < 20000 && !ended; waited++) begin
-      env.wait_cycles(1);
-      if (scan_en_q && !env.part_vif.scan_en[p]) last_fall = int'(env.cycle() - raised);
-      scan_en_q = env.part_vif.scan_en[p];
-      if (aborted != 0 && safe == 0 && env.part_vif.clamp[p] && env.part_vif.reset_req[p]) begin
-        safe = env.cycle();
+  // Request c as the second decrease completes; it must not start while b shifts
+  for (int unsigned spacing = ROUND_TRIP; spacing <= 2 * ROUND_TRIP; spacing += ROUND_TRIP) begin
+    for (int unsigned chained = 0; chained < 2; chained++) begin
+      bit quiesce_seen = 0;
+      blh_top_log::info($sformatf(
+                        "spacing %0d cycles %s, partition %0d requested with the last write",
+                        spacing,
+                        chained ? string'("as one chain") : string'("from a settled hold"),
+                        c
+                        ));
+      env.arm(run_c);
+      if (chained) begin
+        spacing_sequence('{low, high, low}, spacing, c);
+      end else begin
+        spacing_sequence('{low}, 0);
+        spacing_wait_held(b, low);
+        spacing_sequence('{high, low}, spacing, c);
       end
-      ended = env.part_vif.reset_done[p];
+      lowered = env.cycle();
+      for (int unsigned count = 0; count < 2000 && !quiesce_seen; count++) begin
+        env.wait_cycles(1);
+        if (env.part_vif.quiesce_req[c]) quiesce_seen = 1;
+      end
+      rise = env.cycle();
+      if (!quiesce_seen) begin
+        spacing_error($sformatf("partition %0d never started at budget %0d", c, low));
+      end else if (spacing_last_pulse(b, rise + 40) >= rise) begin
+        spacing_error($sformatf(
+                      "partition %0d started %0d cycles after the decrease while held partition %0d shifted until cycle %0d",
+                      c,
+                      rise - lowered,
+                      b,
+                      spacing_last_pulse(
+                          b, rise + 40
+                      ) - lowered
+                      ));
+      end
+      blh_top_log::info(
+          $sformatf("partition %0d quiesce_req %0d cycles after the decrease", c, rise - lowered));
+      finish_run(run_c);
+
+      // Let b resume
+      spacing_sequence('{high}, 0);
+      spacing_wait_shifting(b);
     end
+  end
+
+  // Open the budget and let every run end
+  env.arm(run_c);
+  spacing_sequence('{high + cost_c}, 0, c);
+  fork
+    finish_run(run_a);
+    finish_run(run_b);
+    finish_run(run_c);
   join
-  if (offset >= 0) begin
-    blh_top_log::info($sformatf("%s: clamp and reset_req %0d cycles after the abort", what,
-                                (safe > aborted) ? safe - aborted : 0));
-    if (safe == 0 || safe > aborted + 64) begin
-      blh_top_log::error({"clamp and reset_req not high within 64 cycles of ", what});
-    end
-  end
-  gap_expect_end(p, (offset < 0) ? run.model.outcome(run.expected_crc) : MODEL_ABORTED, offset >= 0,
-                 what);
-  env.wait_released(p);
-  if (offset < 0) env.scoreboard.check_complete(p);
-  env.disarm(p);
-  env.part_vif.cfg_stop[p] = 1'b0;
-  env.check_counters();
-  env.wait_cycles(20);
-endtask
-
-// Aborts swept across the end of the scan and the raising of reset_req, at
-// the deepest scan-enable pipeline, where reset_req waits longest
-task abort_exit_sweep();
-  blh_top_run run = generic_run(GENERIC_PART, 1, 2, 2, 4, 0);
-  int unsigned last_fall;
-  int unsigned unused;
-  program_globals();
-  env.apb.strict_waits = 0;
-  env.apb.write(blh_top_regs::IRQ_ENABLE, 32'h1F);
-  run.cfg.se_depth = 3;
-  gap_program(run);
-  abort_at_exit(run, -1, last_fall);
-  blh_top_log::info($sformatf("scan_en falls for the last time %0d cycles after quiesce_req",
-                              last_fall));
-  for (int offset = int'(last_fall) - 8; offset <= int'(last_fall) + 6; offset++) begin
-    abort_at_exit(run, offset, unused);
-  end
-endtask
-
-// An abort while reset_done is still high from before the reset request
-task abort_reset_hold();
-  program_globals();
-  env.apb.strict_waits = 0;
-  env.apb.write(blh_top_regs::IRQ_ENABLE, 32'h1F);
-  abort_before_reset_request(GENERIC_PART);
-endtask
-
-// Sweep the abort across the reset-done expiry. The timeout result is kept
-// whether the abort comes before or after it, and a recover afterwards ends
-// with RECOVERED.
-task abort_reset_expiry();
-  int unsigned p = GENERIC_PART;
-  int unsigned expiry;
-  int unsigned unused;
-  program_globals();
-  env.apb.strict_waits = 0;
-  env.apb.write(blh_top_regs::IRQ_ENABLE, 32'h1F);
-  env.apb.write(blh_top_regs::RESET_TIMEOUT, GAP_RESET_TIMEOUT);
-  abort_near_reset_expiry(p, -1, expiry);
-  blh_top_log::info($sformatf("reset_req to sm_done with a timeout of %0d: %0d cycles",
-                              GAP_RESET_TIMEOUT, expiry));
-  for (int offset = int'(expiry) - 14; offset <= int'(expiry) + 1; offset++) begin
-    abort_near_reset_expiry(p, offset, unused);
-  end
-  env.apb.write(blh_top_regs::RESET_TIMEOUT, 32'hFFFF);
+  spacing_on = 0;
+  while (!spacing_reader_idle) env.wait_cycles(1);
+  while (spacing_reads.size() > 0) spacing_check_read(spacing_reads.pop_front());
+  blh_top_log::info($sformatf(
+                    "%0d COUNTED reads checked, %0d with a run shifting across the read, %0d errors",
+                    spacing_reads_checked,
+                    spacing_reads_binding,
+                    spacing_errors
+                    ));
+  if (spacing_reads_binding == 0) blh_top_log::error("no COUNTED read fell inside a shift period");
+  env.scoreboard.budget_check = 0;
 endtask
