@@ -328,7 +328,7 @@ class blh_sched_world;
       end
       blh_sched_input::IN_COST: cost[p] = item.value;
       blh_sched_input::IN_PRIO: prio[p] = int'(item.value);
-      blh_sched_input::IN_UPDATE_MASK: update_mask[p] = item.value[0];
+      blh_sched_input::IN_UPDATE_MASK: foreach (update_mask[q]) update_mask[q] = item.value[q];
       blh_sched_input::IN_HOLD_LIMIT: hold_limit = item.value;
       blh_sched_input::IN_FAULTED: begin
         faulted[p] = item.value[0];
@@ -672,7 +672,8 @@ class blh_sched_model;
   endfunction
 
   function void update_mask_write(bit [63:0] mask);
-    for (int unsigned p = 0; p < parts; p++) add_input(blh_sched_input::IN_UPDATE_MASK, p, mask[p]);
+    // One register, so the scheduler sees every bit of a write at once
+    add_input(blh_sched_input::IN_UPDATE_MASK, 0, mask);
   endfunction
 
   function void hold_limit_write(longint unsigned limit);
