@@ -132,6 +132,8 @@ target ends with a line `N passed, N failed`.
 
 A single test target runs alone, for example `make test-top TOP_TEST=bist_e2e
 TOP_BUILDS=small` or `make -f dv/slice/slice.mk test-slice SLICE_TEST=ate_run`.
+`make test` runs the scheduler unit test on seeds 1 and 2 in each build, and
+`make test-sched-large SCHED_SEED=5` runs one other seed.
 The rows of `dv/mutants/mutants.tsv` are deliberate test bugs. They are
 applied only to copies under `build/`, never to the RTL.
 
@@ -410,10 +412,6 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   cores it would need about 128 minutes, over the 120 minutes at which CI
   stops. The coverage now collected by `make test` and the new tests added
   most of the growth from 192 minutes.
-- `test-sched-large` fails on seed 5 (seeds 1 to 4 pass, and `make test`
-  runs seed 1): the scheduler scoreboard's model runs past its cap of 8,192
-  states at cycle 36,353. The model's refusal window is not part of the hash
-  that merges equal states, so two states that differ only in it are merged.
 - Mutant rows M27 and M84 are waived. M27 is a reset value of 1 on the PRPG's
   stage-1 step flag, which acts only while both registers it joins hold 0.
   M84 resets the slice's run registers to all ones. No test at the top can
