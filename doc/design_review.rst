@@ -79,9 +79,9 @@ of the physical implementation added DR-15 to DR-19.
      - With the fault-report stream stalled, a second failure of one
        partition overwrote or dropped the first report.
      - Medium
-     - A partition whose previous report has not been taken is not admitted
-       again.
-     - Fault ready held low over repeated failing runs in ``make test-sched``, ``make test-diag`` and the top-level test ``diag_multi``, which also holds it low in stretches while every partition fails. ``make test-diag`` also holds it low across a warm reset and checks that every report waiting at the reset arrives once afterwards. Fault ready held low for random stretches while failing, aborted and refused runs end, with every report matched once, in ``random_traffic`` in ``make test-top`` (both builds, four seeds).
+     - A partition whose previous report has not been taken is neither
+       admitted again nor recovered.
+     - Fault ready held low over repeated failing runs in ``make test-sched``, which also places a recover command at every cycle around a faulted end kept through a warm reset and checks that no recover goes out before that end's report has been taken. Also in ``make test-diag`` and the top-level test ``diag_multi``, which also holds it low in stretches while every partition fails. ``make test-diag`` also holds it low across a warm reset and checks that every report waiting at the reset arrives once afterwards. Fault ready held low for random stretches while failing, aborted and refused runs end, with every report matched once, in ``random_traffic`` in ``make test-top`` (both builds, four seeds).
    * - DR-09
      - Sixteen slices with short intervals each needed three table reads per
        interval through one port and stalled about 27 cycles per boundary.
