@@ -63,13 +63,35 @@ Warm reset
 ~~~~~~~~~~
 
 ``rst_n`` may fall at any time relative to ``clk``, and ``clk`` must keep
-running while it is low. Its assertion is synchronized to ``clk`` (two
-cycles). The guard then freezes every partition-facing output, and two cycles
-later the internal warm reset asserts, in the central units and in every
-slice at once. On release, the internal reset of the central units lifts two
-to three cycles after ``rst_n`` rises. Each slice's own reset synchronizer
-releases the slice two cycles after that, and the guard unfreezes four
-cycles after the slice's release.
+running while it is low. Both of its edges are synchronized to ``clk``.
+Number the rising edges of ``clk`` from edge 1, the first at which ``rst_n``
+is sampled low, and let edge H be the first at which it is sampled high again
+(a pulse of w cycles has H = w + 1). With H' the larger of H and 4, the steps
+are:
+
+========================================================== ============
+Step                                                       After edge
+========================================================== ============
+The guard freezes every partition-facing output            3
+The internal warm reset asserts in every unit and slice    5
+The internal reset of the central units lifts              H' + 2
+Each slice's own reset synchronizer releases the slice     H' + 4
+The guard thaws                                            H' + 8
+========================================================== ============
+
+The sequence and its figures are the same in both builds. For a pulse of
+three cycles or more, H' is H, so the guard thaws at most 9 cycles after
+``rst_n`` rises. A shorter pulse is never lost. It runs the whole sequence
+as if ``rst_n`` had been low at edges 1 to 3, so the internal reset asserts
+after ``rst_n`` has risen, lasts one cycle at the central units, and the
+guard thaws after edge 12, which is 11 cycles after the rise for a
+one-cycle pulse and 10 for a two-cycle pulse. A pulse that no edge samples
+low may be missed, or taken as a one-cycle pulse.
+
+A pulse that begins before the guard has thawed from an earlier one keeps it
+frozen. The internal reset is asserted in at least one cycle between the new
+pulse's edges 1 and 6, counted as above, and the guard thaws no later than
+the table gives for the new pulse on its own.
 
 After ``por_n`` the guard stays frozen, and the internal reset asserted,
 until ``rst_n`` is high and the release steps above have run. During the
@@ -93,29 +115,11 @@ beat in the frozen cycles before the internal reset is the last one of that
 run. A fault report that has not been taken is kept through the reset and
 offered again after it (see `Fault reports`_).
 ``sm_test_req`` and ``sm_abort`` are not sampled while the internal warm
-reset is asserted. Counting as the first the first rising edge of ``clk`` at
-which ``rst_n`` is sampled high, the internal reset of the central units
-lifts after the third edge. A request or abort that is high only at the
-first three edges is therefore lost, and one that is high at the fourth edge
-is taken.
-
-Every run end gives ``sm_done`` exactly once, also when a warm reset meets
-it. A run end whose ``sm_done`` comes before the cycle in which the internal
-reset asserts shows there, with its fault report, and is not repeated. The
-guard keeps every other run end: an end whose ``sm_done`` would have come in
-that cycle or later, a RESET_TIMEOUT end included, and the end of a run still
-in its release wait (``quiesce_req`` low and ``quiesce_ack`` not yet seen
-low). After the reset the slice sends the kept end once, with its result and
-failing-interval bitmap, so ``sm_done`` comes 6 cycles (small build) or 7
-cycles (large build) after the guard unfreezes, and the fault report follows
-if the run was admitted and did not pass. A run in its release wait ends
-with the result it had at the freeze, and the ``quiesce_ack`` check of that
-release is skipped. Until the kept end has been sent, bit 4 of the
-partition's ``STATUS`` reads 1 and no run is admitted to it. A partition
-that is out of service and not faulted at the freeze ends its run with the
-recovery's RECOVERED end instead, as described next. A run that has not had
-its quiesce acknowledge at the freeze is dropped without ``sm_done``, as a
-request still pending in the scheduler is.
+reset is asserted, and a request or abort taken before it is cleared with the
+scheduler state. A request or abort that is high only at edges up to H' + 2
+is therefore lost, and one that is high at edge H' + 3 is taken. For a pulse
+of three cycles or more, this is the fourth edge counting edge H as the
+first.
 
 After release, the partition sequencer of every out-of-service partition
 starts in recovery. Recovery never raises a request whose acknowledge is
@@ -131,6 +135,99 @@ before the warm reset stays faulted. While a partition is recovering or
 faulted, no run is admitted to it. Every other register, the scheduler state
 and the fail log return to their reset values. The interval tables and the
 waiting fault reports are kept.
+
+Run ends across a warm reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every run end reaches ``sm_done`` exactly once, or never when a warm reset
+drops the run. A fault report goes with its end. It reaches the report port
+exactly once when its end reaches ``sm_done``, and never when the end is
+dropped. No end or report is ever shown twice.
+
+The scheduler ends a run that never reached its partition: a request
+cancelled or refused for budget before admission, and an admitted run whose
+snapshot ends with CRC, CONFIG, ABORTED or BUDGET. The partition sequencer
+in the slice ends every run it started, and every recovery, with PASS, FAIL,
+ABORTED, BUDGET, QUIESCE_TIMEOUT, RESET_TIMEOUT, ACK_STUCK or RECOVERED.
+
+An end leaves the sequencer in cycle t and then passes the sequencer's done
+flop, the slice's output flop, the fabric stages and the input flop of Diag,
+whose output flop drives ``sm_done``. It shows at the slice's fabric port in
+cycle t + 2 and on ``sm_done`` in cycle t + L, where L =
+``FABRIC_ROUND_TRIP`` / 2 + ``UNIT_PORT_STAGES`` + 2 in ``blh_pkg``. The
+sequencer takes no step while the guard is frozen, so the last end that can
+leave it before a warm reset leaves in the first frozen cycle, the cycle
+after edge 3.
+
+===================================================== ========== ==========
+Figure                                                Large      Small
+===================================================== ========== ==========
+L, from the sequencer to ``sm_done``                  6 cycles   5 cycles
+From the slice's fabric port to ``sm_done`` (L - 2)   4 cycles   3 cycles
+Cycles t in which a leaving end is kept (L - 1)       5          4
+Last edge k of a kept end (L + 4)                     10         9
+Edge at which a kept end shows (H' + L + 10)          H' + 16    H' + 15
+===================================================== ========== ==========
+
+Let k be the edge, numbered as in `Warm reset`_, that ends the cycle in
+which ``sm_done`` of an end would have been high without the warm reset.
+With r the cycle after edge 5, in which the internal reset asserts, an end
+from the sequencer meets the reset as follows:
+
+* k of 5 or less (t no later than r - L - 1): ``sm_done`` shows in its own
+  cycle, before the internal reset, and its report enters its slot at edge
+  k and is kept through the reset. Neither is repeated.
+* k from 6 to L + 4 (t from r - L to r - 2): the reset clears the end on
+  its way, so the guard keeps it. After the thaw the slice sends it once with
+  its result and failing-interval bitmap, and ``sm_done`` is high in the
+  cycle that ends at edge H' + L + 10, which is L + 1 cycles after the first
+  cycle in which the guard is no longer frozen. Its report follows as for
+  any end.
+* k above L + 4: the end had not left the sequencer at the freeze, and the
+  run's state at the freeze decides, as given below.
+
+A run that is out of service at the freeze ends once through recovery, with
+RECOVERED, or with RESET_TIMEOUT if a reset wait of the recovery expires. A
+partition is out of service at the freeze when, in the first frozen cycle,
+its ``clamp`` is high, or ``clamp`` has fallen in the release and
+``quiesce_req`` is still high. The guard holds these values.
+A run in its release wait at the freeze (``quiesce_req`` low, waiting for
+the synchronized ``quiesce_ack`` to fall) is kept and sent once after the
+thaw as above, with the result that it had in the last cycle before the
+freeze, so an ACK_STUCK expiry that had not yet happened is skipped. Every
+other run is dropped without ``sm_done`` or report: a request pending or
+admitted in the scheduler, a run whose snapshot or start is under way, and a
+run in its quiesce wait.
+
+An end from the scheduler never passes the guard. It shows, with its
+report, when its ``sm_done`` comes at edge 5 or earlier, and is dropped with
+the run otherwise.
+
+This gives for each result:
+
+================ =========== ===========================================
+Result           From        End not yet left at the freeze
+================ =========== ===========================================
+PASS, FAIL       Sequencer   Release wait: kept. Out of service:
+                             recovery. Earlier: dropped
+ABORTED, BUDGET  Sequencer   Release wait: kept. Out of service:
+                             recovery. Earlier: dropped
+ABORTED, BUDGET  Scheduler   Dropped
+QUIESCE_TIMEOUT  Sequencer   Dropped (the run is in its quiesce wait)
+ACK_STUCK        Sequencer   Before the request: dropped. After the
+                             release: kept with the run's own result
+RESET_TIMEOUT    Sequencer   Recovery, which may end with RESET_TIMEOUT
+                             again
+RECOVERED        Sequencer   Release wait of the recovery: kept.
+                             Earlier: a new recovery
+CRC, CONFIG      Scheduler   Dropped
+================ =========== ===========================================
+
+A kept end is sent also when its partition is faulted, and the partition
+stays faulted. A second warm reset that meets a kept end before it has been
+sent, or that meets its resent copy on the way, keeps it again by the same
+rules. ``por_n`` discards a kept end. Until the kept end has been sent, bit
+4 of the partition's ``STATUS`` reads 1 and no run is admitted to it.
 
 Slices and the round trip
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -637,8 +734,7 @@ report taken in the last cycle before the reset is not offered again. A
 report enters its slot in the cycle after its ``sm_done``, so a report is
 kept through the reset exactly when its ``sm_done`` showed before it, and
 the end of a run that the reset stopped earlier comes back with its report
-as described in `Warm reset`_. The
-partition stays ineligible for admission until its report has been taken,
+as described in `Run ends across a warm reset`_. The partition stays ineligible for admission until its report has been taken,
 through the reset as well. A partition with a waiting report is in service
 or faulted, and neither starts a recovery after the reset, so a kept report
 never meets a RECOVERED report of the same partition.
@@ -779,7 +875,9 @@ out-of-service partition before then, the bound restarts when the guard
 thaws. The run then ends through
 recovery with RECOVERED, and recovery raises ``reset_req`` within 64 cycles
 of the thaw unless ``reset_done`` is still high from before the reset.
-The thaw comes at most 9 cycles after ``rst_n`` rises (see `Warm reset`_).
+The thaw comes after edge H' + 8 of the warm reset, at most 9 cycles after
+``rst_n`` rises for a pulse of three cycles or more and 11 cycles for a
+one-cycle pulse (see `Warm reset`_).
 
 An abort from ``sm_abort`` reaches the slice's clock controller in the 4th
 cycle after the abort input in the small build and the 5th in the large
