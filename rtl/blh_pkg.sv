@@ -41,6 +41,14 @@ package blh_pkg;
   localparam int unsigned RESET_FREEZE_LEAD = SLICE_FREEZE_LEAD;
   localparam int unsigned RESET_FREEZE_TRAIL = SLICE_FREEZE_TRAIL + RESET_SYNC_STAGES - 1;
 
+  // A run end from the partition sequencer to sm_done: the sequencer's done flop, the slice's
+  // output flop and the fabric stages, Diag's input flop and its done flop
+  localparam int unsigned RUN_END_LATENCY = 1 + FABRIC_ROUND_TRIP / 2 + UNIT_PORT_STAGES + 1;
+
+  // Cycles after an end leaves the sequencer in which a freeze at the slice lets the warm reset
+  // clear the end before sm_done. The guard keeps an end that a freeze meets in this window.
+  localparam int unsigned RUN_END_WATCH = RUN_END_LATENCY + 1 - SLICE_FREEZE_LEAD;
+
   // Fixed sizes
   localparam int unsigned NUM_TP = 8;
   localparam int unsigned MAX_INTERVALS = 16;

@@ -41,10 +41,15 @@ bind blh_slice blh_slice_chk slice_chk (
 );
 
 bind blh_slice blh_slice_reset_chk slice_reset_chk (
-    .clk           (clk),
-    .slice_por_n   (slice_por_n),
-    .slice_rst_n   (slice_rst_n),
-    .guard_freeze_q(guard_freeze_q)
+    .clk               (clk),
+    .slice_por_n       (slice_por_n),
+    .slice_rst_n       (slice_rst_n),
+    .guard_freeze_q    (guard_freeze_q),
+    .seq_guard_end     (seq_guard_end),
+    .seq_guard_end_sent(seq_guard_end_sent),
+    .guard_seq_end     (guard_seq_end),
+    .end_resend        (part_seq.end_resend),
+    .recovery_start    (part_seq.recovering_d && !part_seq.recovering_q)
 );
 
 bind blh_pat_seq blh_pat_drain_chk pat_drain_chk (

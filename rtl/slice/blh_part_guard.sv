@@ -2,11 +2,7 @@
 
 module blh_part_guard
   import blh_pkg::*;
-#(
-    // Cycles from a run end leaving the sequencer in which a freeze means the
-    // warm reset can still stop it before sm_done
-    parameter int unsigned END_WATCH = 2
-) (
+(
     input  logic             clk,
     input  logic             por_n,
     input  logic             guard_freeze,
@@ -19,21 +15,22 @@ module blh_part_guard
     output blh_slice_done_t  guard_seq_end
 );
 
-  localparam int unsigned END_AGE_W = (END_WATCH > 2) ? $clog2(END_WATCH - 1) : 1;
-  localparam logic [END_AGE_W-1:0] END_AGE_LAST = END_AGE_W'(END_WATCH - 2);
+  localparam int unsigned END_AGE_W = (RUN_END_WATCH > 2) ? $clog2(RUN_END_WATCH - 1) : 1;
+  localparam logic [END_AGE_W-1:0] END_AGE_LAST = END_AGE_W'(RUN_END_WATCH - 2);
 
   blh_part_ctrl_t ctrl_q;
   blh_part_ctrl_t ctrl_d;
   blh_guard_flags_t flags_q;
   logic ctrl_en;
   logic cg_force;
+  logic flags_load;
   blh_slice_done_t end_q;
   logic end_sent_q;
   logic end_cut_q;
   logic [END_AGE_W-1:0] end_age_q;
   logic end_load;
 
-  if (END_WATCH < 2) begin : g_watch_check
+  if (RUN_END_WATCH < 2) begin : g_watch_check
     $error("blh_part_guard needs an end watch of at least two cycles");
   end
 
@@ -66,17 +63,23 @@ module blh_part_guard
     end
   end
 
+  // Take the flags with a run end that leaves the sequencer in the first
+  // frozen cycle too. A reset-done expiry there would otherwise be kept as an
+  // end and still leave the flags out of service and not faulted, so the
+  // partition would recover and end the same run twice.
+  assign flags_load = !guard_freeze || (seq_guard_end.valid && seq_guard_end_sent);
+
   always_ff @(posedge clk or negedge por_n) begin
     if (!por_n) begin
       flags_q <= '{out_of_service: 1'b0, faulted: 1'b0, fault_code: RESULT_PASS};
-    end else if (!guard_freeze) begin
+    end else if (flags_load) begin
       flags_q <= seq_guard_flags;
     end
   end
 
   // Keep the run end until it is past the warm reset's reach. A pending end
   // from the release wait follows the flags and stops at the freeze. A sent
-  // end is taken even while frozen, and a freeze within END_WATCH cycles
+  // end is taken even while frozen, and a freeze within RUN_END_WATCH cycles
   // marks it cut, so the sequencer sends it again after the thaw.
   assign end_load = seq_guard_end.valid && (seq_guard_end_sent || !guard_freeze);
 

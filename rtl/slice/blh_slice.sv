@@ -26,12 +26,6 @@ module blh_slice
     input  logic                              part_quiesce_ack
 );
 
-  // The guard takes a run end in the cycle before the sequencer's done flop,
-  // and the end reaches sm_done one way through the fabric plus Diag's port
-  // and output flops after that flop. A freeze that rises within END_WATCH cycles of the
-  // handover leaves the warm reset time to stop it on the way.
-  localparam int unsigned END_WATCH = FABRIC_ONE_WAY + UNIT_PORT_STAGES + 3 - SLICE_FREEZE_LEAD;
-
   logic slice_por_n;
   logic slice_rst_n;
   logic guard_freeze_q;
@@ -191,9 +185,7 @@ module blh_slice
       .seq_status        (seq_status)
   );
 
-  blh_part_guard #(
-      .END_WATCH(END_WATCH)
-  ) part_guard (
+  blh_part_guard part_guard (
       .clk               (clk),
       .por_n             (slice_por_n),
       .guard_freeze      (guard_freeze_q),
