@@ -71,9 +71,13 @@ class blh_slice_fabric;
   int unsigned ate_out_credits;
   longint ate_out_credit_due[$];
 
-  // Warm reset sequence state
+  // Warm reset sequence state, and the cycles in which the last sequence
+  // drove the freeze, asserted rst_n and released the freeze
   int reset_phase;
   longint reset_next;
+  longint freeze_cycle;
+  longint reset_cycle;
+  longint thaw_cycle;
 
   function new(virtual blh_slice_if vif, int unsigned partition);
     this.vif = vif;
@@ -333,10 +337,12 @@ class blh_slice_fabric;
     if (warm_reset_request && reset_phase == 0) begin
       warm_reset_request = 0;
       vif.guard_freeze = 1'b1;
+      freeze_cycle = now;
       reset_phase = 1;
       reset_next = now + longint'(RESET_FREEZE_LEAD + 1);
     end else if (reset_phase == 1 && now >= reset_next) begin
       vif.rst_n   = 1'b0;
+      reset_cycle = now;
       reset_phase = 2;
       reset_next  = now + longint'(warm_reset_low_cycles);
     end else if (reset_phase == 2 && now >= reset_next) begin
@@ -345,6 +351,7 @@ class blh_slice_fabric;
       reset_next  = now + longint'(RESET_FREEZE_TRAIL);
     end else if (reset_phase == 3 && now >= reset_next) begin
       vif.guard_freeze = 1'b0;
+      thaw_cycle = now;
       reset_phase = 0;
     end
   endfunction

@@ -73,6 +73,7 @@ class blh_slice_tests;
       "overhead": overhead();
       "abort_states": abort_states();
       "warm_reset_states": warm_reset_states();
+      "reset_end_sweep": reset_end_sweep();
       "timeouts": timeouts();
       "ate_run": ate_run();
       "ate_short_chains": ate_short_chains();
@@ -611,6 +612,8 @@ class blh_slice_tests;
     env.check_counters();
   endtask
 
+  `include "blh_slice_tests_reset.svh"
+
   // ---------------------------------------------------------------------------
   // Warm reset in every sequencer state
   // ---------------------------------------------------------------------------
@@ -740,11 +743,15 @@ class blh_slice_tests;
     env.check_counters();
   endtask
 
-  // A faulted partition stays faulted through a warm reset and leaves by recover
+  // A faulted partition stays faulted through a warm reset and leaves by
+  // recover. Its RESET_TIMEOUT end comes once at sm_done, so when the reset
+  // clears it on its way from the slice, the slice sends it again.
   task warm_reset_faulted();
     blh_slice_run run;
     blh_tb_part_knobs_t knobs;
     bit seen;
+    bit resend;
+    longint end_cycle;
     run = env.new_run("warm_reset_faulted", 1, 1, 4);
     run.compute();
     vif.glb_cfg.reset_timeout = 16'd40;
@@ -757,19 +764,34 @@ class blh_slice_tests;
       blh_slice_log::error($sformatf(
                            "result %s, expected RESET_TIMEOUT", env.fabric.dones[0].result.name()));
     end
-    env.fabric.dones.delete();
+    end_cycle = seen ? env.fabric.done_cycles[0] : 0;
+    env.fabric.clear_observations();
     apply_warm_reset(5);
+    resend = seen && !end_reaches_done(end_cycle);
     env.wait_cycles(200);
+    blh_slice_log::info($sformatf(
+                        "warm_reset_faulted: reset %0d cycles after the end left the slice, %s",
+                        env.fabric.reset_cycle - end_cycle,
+                        resend ? "sent again" : "already at sm_done"
+                        ));
     if (!vif.up.status.faulted) blh_slice_log::error("faulted flag lost in a warm reset");
     if (!(vif.clamp && vif.quiesce_req && vif.reset_req)) begin
       blh_slice_log::error("a faulted partition's outputs were not held through the warm reset");
     end
-    if (env.fabric.dones.size() != 0) blh_slice_log::error("done from a faulted partition");
+    if (resend && (env.fabric.dones.size() != 1 ||
+                   env.fabric.dones[0].result != RESULT_RESET_TIMEOUT)) begin
+      blh_slice_log::error($sformatf(
+                           "%0d ends after a reset that cleared the RESET_TIMEOUT end, expected it once",
+                           env.fabric.dones.size()
+                           ));
+    end
+    if (!resend && env.fabric.dones.size() != 0) blh_slice_log::error("done from a faulted partition");
 
     // Repair the reset controller and recover
     knobs = vif.knobs;
     knobs.reset.never_rise = 1'b0;
     vif.knobs = knobs;
+    env.fabric.clear_observations();
     env.fabric.recover_request = 1;
     env.wait_done(5000, seen);
     if (seen && env.fabric.dones[0].result != RESULT_RECOVERED) begin

@@ -18,7 +18,7 @@ SLICE_TESTS := bist_runs divider_ratios capture_pulses masks_weights_hold dr01_d
 	overhead abort_states warm_reset_states timeouts ate_run x_source hold_boundary \
 	depth_bist depth_overhead depth_abort depth_warm_reset depth_por abort_windows hold_at_start \
 	ate_short_chains tp_en_entry recovery_status rerun_limit rerun_limit_full ate_mask_ahead abort_start_faulted \
-	recovery_aborts
+	recovery_aborts reset_end_sweep
 SLICE_TEST ?= $(SLICE_TESTS)
 # Run in the small build only. rerun_limit_full waits out the largest rerun
 # limit, 16.8 million cycles, which takes about 20 minutes with coverage in the
@@ -48,7 +48,7 @@ $(addprefix slice-sim-,$(SLICE_BUILDS)): slice-sim-%:
 	  || { tail -n 30 $(SLICE_OUT)/$*/build.log; exit 1; }
 
 # Runs that fail today, as <test>:<build>, each listed in the README's known issues
-SLICE_KNOWN_FAILING ?= warm_reset_states:large
+SLICE_KNOWN_FAILING ?=
 
 test-slice: $(addprefix slice-sim-,$(SLICE_BUILDS))
 	@passed=0; failed=0; known=0; failures=""; \
