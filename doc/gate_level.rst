@@ -87,11 +87,9 @@ release steps of the warm reset. The read is taken as the slices' guard
 thaws and answers two cycles later. With a one-cycle ``rst_n`` the internal
 reset lasts one or two cycles, the slices leave it two cycles after the
 central units, and the guard thaws four cycles after that, so ``PREADY``
-comes 9 or 10 cycles after the setup cycle. Note that the thaw then comes
-more than 10 cycles after ``rst_n`` rises, later than the 9-cycle bound of
-the specification. That bound counts the release steps from the rise of
-``rst_n`` and so assumes that the internal reset asserted before it. The
-test does not check it for a one-cycle pulse.
+comes 9 or 10 cycles after the setup cycle. The thaw then comes 10 or 11
+cycles after ``rst_n`` rises, because a pulse shorter than three cycles runs
+the whole sequence of a three-cycle one, as the specification gives.
 
 Tests
 -----

@@ -491,6 +491,13 @@ endtask
 localparam int unsigned WARM_THAW_CYCLES = 9;
 localparam int unsigned RECOVERY_RESET_BOUND = 64;
 
+// Thaw of the last warm reset: a pulse shorter than three cycles runs the
+// sequence of a three-cycle one, so its thaw comes later after the rise
+function automatic int unsigned warm_thaw_cycles();
+  longint unsigned width = warm_rise - warm_fall;
+  return (width >= 3) ? WARM_THAW_CYCLES : WARM_THAW_CYCLES + 3 - int'(width);
+endfunction
+
 // Check the exit order at the ports from the warm reset until the recovery ends
 task watch_recovery_exit(int unsigned p);
   longint unsigned last_scan = env.part_vif.scan_en[p] ? env.cycle() : 0;
@@ -504,7 +511,7 @@ task watch_recovery_exit(int unsigned p);
 
     // Recovery raises the reset within the restarted bound after the thaw
     if (warm_rose && !reset_seen && !done_since_rise &&
-        env.cycle() > warm_rise + WARM_THAW_CYCLES + RECOVERY_RESET_BOUND) begin
+        env.cycle() > warm_rise + warm_thaw_cycles() + RECOVERY_RESET_BOUND) begin
       blh_top_log::error($sformatf(
                          "partition %0d: no reset_req %0d cycles after rst_n rose in recovery",
                          p,
