@@ -58,7 +58,7 @@ of the physical implementation added DR-15 to DR-19.
      - Every partition-facing output sits in the ``por_n`` guard. A warm
        reset freezes it and forces ``cg_en`` off for an out-of-service
        partition whose clamp is high. Recovery resumes the handshakes from the frozen state.
-     - ``warm_reset_states`` in ``make test-slice`` (every sequencer state and handshake phase) and the warm-reset sweep of ``make test-part-seq``. At the top level in both builds, ``reset_warm`` asserts ``rst_n`` with partitions in the capture window, mid-shift, the quiesce wait, recovery, a diagnosis rerun and the ``reset_done`` fall, while APB and TAP are busy. ``reset_warm_short``, ``reset_warm_snapshot``, ``reset_por`` and ``reset_trst`` cover a one-cycle ``rst_n``, ``rst_n`` during a snapshot, and each other reset alone. ``reset_warm_done`` asserts ``rst_n`` at every cycle from 20 before to 3 after a run's ``sm_done`` and checks that the run ends exactly once, with its own result or with RECOVERED. ``random_traffic`` (both builds, four seeds) asserts ``rst_n``, ``por_n`` and ``trst_n`` once each, alone, at a random moment of its traffic, reads over APB and TAP in the first cycle after each release, and follows every partition out of service to its RECOVERED end and report.
+     - ``warm_reset_states`` in ``make test-slice`` (every sequencer state and handshake phase) and the warm-reset sweep of ``make test-part-seq``. At the top level in both builds, ``reset_warm`` asserts ``rst_n`` with partitions in the capture window, mid-shift, the quiesce wait, recovery, a diagnosis rerun and the ``reset_done`` fall, while APB and TAP are busy. ``reset_warm_short``, ``reset_warm_snapshot``, ``reset_por`` and ``reset_trst`` cover a one-cycle ``rst_n``, ``rst_n`` during a snapshot, and each other reset alone. ``reset_warm_done`` asserts ``rst_n`` at every cycle from 20 before to 3 after a run's ``sm_done`` and checks that the run ends exactly once, with its own result or with RECOVERED. ``reset_end_sweep`` in ``make test-slice`` (both builds) asserts the internal reset at every cycle from a round trip before to a round trip plus eight after a run end leaves the sequencer, for every end the slice gives, with a one-cycle and a five-cycle reset, and checks that the end reaches ``sm_done`` exactly once or is dropped as the specification gives. ``random_traffic`` (both builds, four seeds) asserts ``rst_n``, ``por_n`` and ``trst_n`` once each, alone, at a random moment of its traffic, reads over APB and TAP in the first cycle after each release, and follows every partition out of service to its RECOVERED end and report.
    * - DR-06
      - A reset-done timeout left a partition faulted, and a warm reset erased
        that. Recovery waited for ever, nothing reported it, and a new run was

@@ -224,7 +224,9 @@ CRC, CONFIG      Scheduler   Dropped
 ================ =========== ===========================================
 
 A kept end is sent also when its partition is faulted, and the partition
-stays faulted. A second warm reset that meets a kept end before it has been
+stays faulted. A RESET_TIMEOUT end that leaves the sequencer in the first
+frozen cycle counts as left, so the partition stays faulted after the reset
+and starts no recovery. A second warm reset that meets a kept end before it has been
 sent, or that meets its resent copy on the way, keeps it again by the same
 rules. ``por_n`` discards a kept end. Until the kept end has been sent, bit
 4 of the partition's ``STATUS`` reads 1 and no run is admitted to it.

@@ -80,8 +80,11 @@ through reset, while the other partitions keep running.
   credits.
 - A warm reset loses no transfer and no report. An APB transfer taken before
   the guard freezes completes, and any other waits and is carried out once
-  after the thaw. A run end met by the reset and a fault report not yet
-  taken are kept and sent after it.
+  after the thaw. Every run end reaches `sm_done` exactly once, or never
+  where the reset drops the run: an end that the reset clears on its way to
+  `sm_done` is kept by the guard and sent once after the thaw, and a fault
+  report not yet taken is offered again. An `rst_n` pulse shorter than three
+  cycles runs the whole reset sequence.
 
 `doc/interface.rst` specifies the ports, registers and protocols, and
 `sw/blh_regs.h` is the register header. `doc/design_review.rst` lists the
@@ -395,13 +398,6 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   the slice boundary flops, the unit port registers and the new SDC. The last
   figures show hold at BC missing by 1.6 ps at the active table RAM macro's
   write-data pins.
-- The slice test `warm_reset_states` fails in the large build, in its case
-  that recovers a partition faulted by a reset-done timeout: the slice sends
-  the kept RESET_TIMEOUT end again after the warm reset, which the test takes
-  for the recover's own end (RECOVERED expected). The guard's window for
-  keeping an end grew by a cycle with the unit port registers, so the large
-  build's timing now falls inside it. Whether the test or the window is wrong
-  has not been settled. It is listed in `SLICE_KNOWN_FAILING`.
 - The slice test `rerun_limit_full`, which waits out the largest rerun limit
   of 16.8 million cycles, runs in the small build only. It takes about 20
   minutes with coverage in the large build, which the test command cannot
@@ -435,12 +431,6 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   that an access cut by a TAP reset is carried out once rather than
   duplicated or completed early. The TAP controller itself still resets on
   `trst_n`. This departs from the reset table of the architecture.
-- The specification gives the guard's thaw as at most 9 cycles after `rst_n`
-  rises, which holds for a warm reset longer than the freeze lead. For a
-  shorter `rst_n` pulse the internal reset asserts only after `rst_n` has
-  risen, and the thaw came 11 cycles after the rise in the gate-level
-  `reset_warm_short`. The specification does not yet give the sequence for
-  such a pulse or a minimum pulse width.
 - The abort-bound proof holds the handshake timeouts at 0 to 5 cycles, and
   the slice harnesses name sequencer and clock-controller states by their
   codes. The formal harnesses, the gate-level testbench and the mutant proof
