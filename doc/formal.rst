@@ -81,15 +81,16 @@ Results
 Every task passed in the last full run of ``make formal FORMAL_JOBS=2``,
 which took 195 s of wall time while other jobs loaded the machine. The
 ``pat_drain`` harness was run alone with ``make formal FORMAL_HARNESS=pat_drain
-FORMAL_JOBS=2``.
+FORMAL_JOBS=2``, and so was ``abort_slice`` after its kept-end property was
+added.
 
 ================ =========== ===== ====== ========
 Harness          Task        Depth Result Time
 ================ =========== ===== ====== ========
 abort_bound      prove       -     PASS   8 s
 abort_bound      cover       40    PASS   3 s
-abort_slice      prove       -     PASS   7 s
-abort_slice      cover       40    PASS   14 s
+abort_slice      prove       -     PASS   65 s
+abort_slice      cover       40    PASS   40 s
 access_snapshot  prove       4     PASS   9 s
 access_snapshot  cover       30    PASS   57 s
 apb              prove       6     PASS   11 s
@@ -141,7 +142,8 @@ proofs follow in their own section.
      - Proved, PDR
      - ``make formal FORMAL_HARNESS=abort_bound``
    * - Engine stop, waits within their timeouts, run end reported, also a
-       run end kept through a warm reset
+       run end kept through a warm reset, and a kept end sent again exactly
+       when the reset cleared its first copy
      - ``blh_slice`` with ``blh_reset_ctrl``, timeouts 0 to 5, any partition
        index, formal build
      - Proved, PDR
@@ -150,7 +152,6 @@ proofs follow in their own section.
      - ``blh_slice`` with ``blh_reset_ctrl``, any partition index, formal
        build (``prove``) and small build (``prove_small``)
      - Proved, PDR
-     - 8 s and 9 s
      - ``make formal FORMAL_HARNESS=pat_drain``
 
 Every harness has a cover task, and each reached all of its covers.
@@ -161,7 +162,7 @@ Cover task      Depth Deepest cover reached
 part_isolation  30    step 15
 part_release    50    step 46
 abort_bound     40    step 28
-abort_slice     40    step 24
+abort_slice     40    step 25
 pat_drain       50    step 49
 =============== ===== =======================
 
@@ -292,6 +293,16 @@ more before the fabric), so a handshake whose acknowledge never comes
 ends in its timeout and the scheduler releases the run's cost. The covers
 show an abort in a capture window after the launch pulse was issued and
 before the capture pulse, a quiesce timeout and a reset timeout.
+
+``abort_slice`` also follows every run end from the sequencer towards
+``sm_done``. An end counts as cleared by a warm reset when the slice's warm
+reset asserts within ``RUN_END_LATENCY`` cycles of the end leaving the
+sequencer, or when the end is still pending in the release wait at the
+freeze. The proof shows that the sequencer sends a kept end again only after
+such a reset, always at the first step after the thaw when one was cleared,
+and never while it also starts a recovery of the same run. A recovery that a
+recover command or an earlier warm reset started after the end left is
+counted as its own run. The cover shows a RESET_TIMEOUT end sent again.
 
 Drain of the pattern sequencer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -465,6 +476,12 @@ reset fails them.
      - ``blh_slice_reset_chk``
      - ``frozen_in_warm_reset``, ``freeze_leads_reset`` and
        ``freeze_trails_release``.
+   * - Kept run end
+     - ``blh_slice_reset_chk``
+     - ``end_resent_only_if_stopped``, ``stopped_end_resent``,
+       ``resent_end_unchanged`` (the checker also compares the resent
+       contents with the first copy) and ``no_recovery_after_resend``. The
+       checker follows the ends across the warm reset on ``por_n``.
 
 Limits
 ------

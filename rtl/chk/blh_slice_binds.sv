@@ -49,7 +49,8 @@ bind blh_slice blh_slice_reset_chk slice_reset_chk (
     .seq_guard_end_sent(seq_guard_end_sent),
     .guard_seq_end     (guard_seq_end),
     .end_resend        (part_seq.end_resend),
-    .recovery_start    (part_seq.recovering_d && !part_seq.recovering_q)
+    .seq_state_change  (part_seq.state_change),
+    .seq_state_next    (part_seq.state_d)
 );
 
 bind blh_pat_seq blh_pat_drain_chk pat_drain_chk (

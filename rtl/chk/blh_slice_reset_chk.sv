@@ -11,8 +11,12 @@ module blh_slice_reset_chk
     input logic seq_guard_end_sent,
     input blh_slice_done_t guard_seq_end,
     input logic end_resend,
-    input logic recovery_start
+    input logic seq_state_change,
+    input logic [3:0] seq_state_next
 );
+
+  // Recovery state code as numbered in blh_part_seq
+  localparam logic [3:0] SEQ_RECOVERY = 4'd14;
 
   localparam int unsigned AGE_MAX = RUN_END_LATENCY + 1;
   localparam int unsigned AGE_W = $clog2(AGE_MAX + 1);
@@ -27,6 +31,9 @@ module blh_slice_reset_chk
   logic pending_q;
   logic stopped_on_way;
   logic owed_q;
+  logic recover_taken_q;
+  logic recovery_start;
+  logic end_resend_q;
   blh_slice_done_t copy_q;
   logic thaw;
 
@@ -43,6 +50,7 @@ module blh_slice_reset_chk
   assign stopped_on_way = warm_active && !warm_active_q &&
       ((leave_age_q <= AGE_W'(RUN_END_LATENCY)) || (freeze_q ? pending_q : end_pending));
   assign thaw = !guard_freeze_q && freeze_q;
+  assign recovery_start = seq_state_change && (seq_state_next == SEQ_RECOVERY);
 
   always_ff @(posedge clk or negedge slice_por_n) begin
     if (!slice_por_n) begin
@@ -51,6 +59,8 @@ module blh_slice_reset_chk
       leave_age_q <= AGE_W'(AGE_MAX);
       pending_q <= 1'b0;
       owed_q <= 1'b0;
+      recover_taken_q <= 1'b0;
+      end_resend_q <= 1'b0;
       copy_q <= '0;
     end else begin
       warm_active_q <= warm_active;
@@ -70,6 +80,12 @@ module blh_slice_reset_chk
         owed_q <= 1'b0;
       end else if (stopped_on_way) begin
         owed_q <= 1'b1;
+      end
+      end_resend_q <= end_resend;
+      if (recovery_start && !end_resend) begin
+        recover_taken_q <= 1'b1;
+      end else if (end_leave && !end_resend_q) begin
+        recover_taken_q <= 1'b0;
       end
     end
   end
@@ -104,9 +120,11 @@ module blh_slice_reset_chk
   resent_end_unchanged :
   assert property (end_resend |-> guard_seq_end == copy_q);
 
-  // Never end a run both with its kept end and with a recovery
+  // Never end a run both with its kept end and with a recovery. A recovery
+  // that started after the end left, by a recover command or an earlier warm
+  // reset, ends with its own end.
   no_recovery_after_resend :
-  assert property (end_resend |-> !recovery_start);
+  assert property (end_resend && !recover_taken_q |-> !recovery_start);
 
   // Sequences worth seeing
   warm_reset_at_slice :

@@ -74,6 +74,17 @@ module blh_formal_abort_slice
   logic done_due_q;
   logic launch_issued_q;
   logic abort_in_capture_q;
+  logic slice_rst_n_q;
+  logic seq_freeze_q;
+  logic end_leave;
+  logic end_pending;
+  logic [COUNT_W-1:0] leave_age_q;
+  logic pending_q;
+  logic owed_q;
+  logic end_resend;
+  logic recovery_start;
+  logic recover_taken_q;
+  logic end_resend_q;
 
   // Start from a power-on reset
   always_ff @(posedge clk) begin
@@ -243,6 +254,60 @@ module blh_formal_abort_slice
     end
   end
 
+  // Follow each run end from the sequencer to sm_done. A warm reset that
+  // asserts within RUN_END_LATENCY cycles of an end leaving, or that meets an
+  // end pending in the release wait, clears it before sm_done.
+  assign end_leave = dut.slice.seq_guard_end.valid && dut.slice.seq_guard_end_sent;
+  assign end_pending = dut.slice.seq_guard_end.valid && !dut.slice.seq_guard_end_sent;
+  assign end_resend = dut.slice.part_seq.end_resend;
+  assign recovery_start = dut.slice.part_seq.state_change
+      && dut.slice.part_seq.state_d == SEQ_RECOVERY;
+
+  always_ff @(posedge clk) begin
+    slice_rst_n_q <= slice_rst_n;
+    seq_freeze_q <= seq_freeze;
+    if (init_q) begin
+      leave_age_q <= '1;
+    end else if (end_leave) begin
+      leave_age_q <= COUNT_W'(1);
+    end else if (leave_age_q != '1) begin
+      leave_age_q <= leave_age_q + 1'b1;
+    end
+    if (init_q) begin
+      pending_q <= 1'b0;
+    end else if (!seq_freeze) begin
+      pending_q <= end_pending;
+    end
+    if (init_q || end_resend) begin
+      owed_q <= 1'b0;
+    end else if (!slice_rst_n && slice_rst_n_q &&
+        (leave_age_q <= COUNT_W'(RUN_END_LATENCY) || pending_q)) begin
+      owed_q <= 1'b1;
+    end
+    end_resend_q <= end_resend;
+    if (init_q) begin
+      recover_taken_q <= 1'b0;
+    end else if (recovery_start && !end_resend) begin
+      recover_taken_q <= 1'b1;
+    end else if (end_leave && !end_resend_q) begin
+      recover_taken_q <= 1'b0;
+    end
+  end
+
+  // Send a kept end again exactly when the reset cleared its first copy, and
+  // never end the same run again through a recovery. A recovery that
+  // started after the end left, by a recover command or an earlier warm
+  // reset, ends with its own end.
+  always_comb begin
+    if (!init_q && end_resend) begin
+      assert (owed_q);
+      assert (recover_taken_q || !recovery_start);
+    end
+    if (!init_q && !seq_freeze && seq_freeze_q && owed_q) begin
+      assert (end_resend);
+    end
+  end
+
   // Note an abort in a capture window after its launch pulse was issued and
   // before its capture pulse
   always_ff @(posedge clk) begin
@@ -269,6 +334,7 @@ module blh_formal_abort_slice
       cover (abort_in_capture_q && part_clamp && part_reset_req);
       cover (slice_up.status.done.valid && slice_up.status.done.result == RESULT_QUIESCE_TIMEOUT);
       cover (slice_up.status.done.valid && slice_up.status.done.result == RESULT_RESET_TIMEOUT);
+      cover (end_resend && dut.slice.guard_seq_end.result == RESULT_RESET_TIMEOUT);
     end
   end
 

@@ -784,6 +784,9 @@ module blh_part_seq_tb;
     u_partition.reset_never_rises = 1;
     pulse_ctrl(1, 0, 0, 0);
     expect_result("faulted before warm reset", RESULT_RESET_TIMEOUT);
+
+    // Let the end reach sm_done first, so the guard keeps no copy of it
+    step(20);
     warm_rst_n = 1'b0;
     step(4);
     warm_rst_n = 1'b1;
