@@ -172,7 +172,7 @@ of its covers. The formal build has two partitions of 32 chains of 4 flops
 |---|---|---|
 | Partition isolation | slice with the reset controller, any constant partition index, formal build | proved, k-induction of length 20 |
 | Return to mission mode only through a complete reset handshake, freeze margins at the slice flops | slice with the reset controller, formal build | proved, PDR |
-| Bounded abort, handshake timeouts release the slot | sequencer, guard and reset control; whole slice with timeouts of 0 to 5 | proved, PDR |
+| Bounded abort, handshake timeouts release the slot, a kept run end sent again exactly when a warm reset cleared it | sequencer, guard and reset control; whole slice with timeouts of 0 to 5 | proved, PDR |
 | No MISR result in flight when the pattern sequencer drains | slice with the reset controller, formal and small builds | proved, PDR |
 | Budget, running sums, release after a trusted stopped report | scheduler, small build | proved, k-induction of length 6 |
 | Snapshot atomicity | Access, small build | proved, k-induction of length 4 |
@@ -432,8 +432,8 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   duplicated or completed early. The TAP controller itself still resets on
   `trst_n`. This departs from the reset table of the architecture.
 - The abort-bound proof holds the handshake timeouts at 0 to 5 cycles, and
-  the slice harnesses name sequencer and clock-controller states by their
-  codes. The formal harnesses, the gate-level testbench and the mutant proof
+  the slice harnesses and the slice reset checker name sequencer and
+  clock-controller states by their codes. The formal harnesses, the gate-level testbench and the mutant proof
   wrappers repeat the port lists of the units they instantiate.
 - In `random_traffic`, the timeout and recovery outcomes are checked against
   the specification's rules in the test itself, not through the scheduler
