@@ -48,7 +48,7 @@ module blh_slice_reset_chk
   assign end_leave = seq_guard_end.valid && seq_guard_end_sent;
   assign end_pending = seq_guard_end.valid && !seq_guard_end_sent;
   assign stopped_on_way = warm_active && !warm_active_q &&
-      ((leave_age_q <= AGE_W'(RUN_END_LATENCY)) || (freeze_q ? pending_q : end_pending));
+      ((leave_age_q <= AGE_W'(RUN_END_LATENCY)) || pending_q);
   assign thaw = !guard_freeze_q && freeze_q;
   assign recovery_start = seq_state_change && (seq_state_next == SEQ_RECOVERY);
 
@@ -131,7 +131,7 @@ module blh_slice_reset_chk
   cover property ($rose(warm_active));
 
   end_stopped_on_way :
-  cover property (stopped_on_way && !freeze_q);
+  cover property (stopped_on_way);
 
   end_resent :
   cover property (end_resend);
