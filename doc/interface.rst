@@ -116,10 +116,10 @@ run. A fault report that has not been taken is kept through the reset and
 offered again after it (see `Fault reports`_).
 ``sm_test_req`` and ``sm_abort`` are not sampled while the internal warm
 reset is asserted, and a request or abort taken at edges 1 to 5 is cleared
-with the scheduler state before it takes effect. A request or abort that is high only at edges 1 to H' + 2
-is therefore lost, and one that is high at edge H' + 3 is taken. For a pulse
-of three cycles or more, this is the fourth edge counting edge H as the
-first.
+with the scheduler state before it takes effect. A request or abort that is
+high only at edges 1 to H' + 2 is therefore lost, and one that is high at
+edge H' + 3 is taken. For a pulse of three cycles or more, this is the
+fourth edge counting edge H as the first.
 
 After release, the partition sequencer of every out-of-service partition
 starts in recovery. Recovery never raises a request whose acknowledge is
