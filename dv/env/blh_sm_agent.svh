@@ -15,6 +15,13 @@ typedef struct {
   longint unsigned cycle;
 } blh_top_report_t;
 
+// A run end that owes or may owe a fault report
+typedef struct {
+  int unsigned result;
+  bit required;
+  longint unsigned cycle;
+} blh_top_owed_t;
+
 class blh_sm_agent;
   localparam int unsigned PARTS = blh_build_pkg::NUM_PARTITIONS;
 
@@ -28,6 +35,47 @@ class blh_sm_agent;
 
   protected bit held_valid;
   protected bit [31:0] held_fields;
+
+  // Ports that the run-end count follows besides its own
+  virtual blh_apb_if apb_vif;
+  virtual blh_tap_if tap_vif;
+  virtual blh_part_if part_vif;
+
+  // Run-end count per partition. Every request may end once, merged requests
+  // end once together, and a run that raised quiesce_req must end unless a
+  // warm reset drops it.
+  int unsigned ends_allowed[PARTS];
+  bit ends_unbounded[PARTS];
+  bit run_open[PARTS];
+  bit run_maybe[PARTS];
+  bit run_clamped[PARTS];
+  bit run_doubt[PARTS];
+  longint unsigned run_doubt_cycle[PARTS];
+  int unsigned tap_requests[PARTS];
+  blh_top_owed_t owed[PARTS][$];
+  longint unsigned last_request[PARTS];
+  bit request_waits[PARTS];
+  int unsigned ack_high[PARTS];
+  int unsigned count_errors;
+  int unsigned counted_dones;
+  int unsigned counted_reports;
+  int unsigned counted_warm_resets;
+
+  // Mirrors of the request registers
+  protected bit [31:0] keyon_mask;
+  protected bit [31:0] periodic_mask;
+  protected bit [31:0] timer_period;
+
+  // Warm reset in progress, as seen at rst_n
+  protected bit warm_window;
+  protected longint unsigned warm_freeze;
+  protected longint unsigned warm_fall;
+  protected longint unsigned warm_rise;
+  protected bit warm_rose;
+  protected bit [PARTS-1:0] warm_keeps;
+  protected int unsigned warm_deferred[PARTS];
+  protected bit rst_q = 1'b1;
+  protected bit [PARTS-1:0] quiesce_q;
 
   function new(virtual blh_sm_if vif);
     this.vif = vif;
@@ -122,4 +170,399 @@ class blh_sm_agent;
     end
     return 0;
   endfunction
+  // ---------------------------------------------------------------------------
+  // Run-end count
+  // ---------------------------------------------------------------------------
+
+  // Samples after rst_n falls at which the guard's frozen values show, and
+  // after the fall and the rise by which the internal reset has stopped every
+  // end from before it and none from after it has come
+  localparam int unsigned WARM_FREEZE_SAMPLE = 3;
+  localparam int unsigned WARM_COUNT_AFTER_FALL = 8;
+  localparam int unsigned WARM_COUNT_AFTER_RISE = 4;
+  // Cycles of quiesce_ack high at the port after which the sequencer has seen it
+  localparam int unsigned ACK_SEEN_CYCLES = 5;
+  // Ends without a run at the partition that a warm reset may keep
+  int unsigned warm_slack = 1;
+
+  function void attach(virtual blh_apb_if apb_vif, virtual blh_tap_if tap_vif,
+                       virtual blh_part_if part_vif);
+    this.apb_vif  = apb_vif;
+    this.tap_vif  = tap_vif;
+    this.part_vif = part_vif;
+  endfunction
+
+  protected function void count_error(string message);
+    count_errors++;
+    blh_top_log::error({"run-end count: ", message});
+  endfunction
+
+  // Follow requests, run starts, run ends and fault reports once per cycle,
+  // sampled after the falling edge where every input for the next rising
+  // edge is set
+  task count();
+    fork
+      watch_tap();
+    join_none
+    forever begin
+      @(negedge vif.clk);
+      #1ps;
+      count_cycle();
+    end
+  endtask
+
+  protected function void count_cycle();
+    longint unsigned now = part_vif.cycle;
+    if (part_vif.por_n !== 1'b1) begin
+      count_clear();
+      return;
+    end
+    count_warm(now);
+    count_ends(now);
+    count_reports(now);
+    count_starts();
+    count_inputs(now);
+  endfunction
+
+  // Forget everything at por_n, which discards every request and report
+  protected function void count_clear();
+    for (int unsigned p = 0; p < PARTS; p++) begin
+      ends_allowed[p] = 0;
+      ends_unbounded[p] = 0;
+      run_open[p] = 0;
+      run_maybe[p] = 0;
+      run_clamped[p] = 0;
+      run_doubt[p] = 0;
+      tap_requests[p] = 0;
+      owed[p].delete();
+      request_waits[p] = 0;
+      ack_high[p] = 0;
+      quiesce_q[p] = part_vif.quiesce_req[p];
+    end
+    keyon_mask = 0;
+    periodic_mask = 0;
+    timer_period = 0;
+    warm_window = 0;
+    rst_q = part_vif.rst_n;
+  endfunction
+
+  // Follow a warm reset from the fall of rst_n to the point where the ends
+  // from before it are out, and keep what the specification keeps
+  protected function void count_warm(longint unsigned now);
+    bit rst = part_vif.rst_n;
+    if (!rst && rst_q) begin
+      if (!warm_window) begin
+        warm_window = 1;
+        warm_freeze = now + WARM_FREEZE_SAMPLE;
+        warm_keeps = '0;
+        foreach (warm_deferred[p]) warm_deferred[p] = 0;
+        counted_warm_resets++;
+      end
+      warm_fall = now;
+      warm_rose = 0;
+    end
+    if (rst && !rst_q && warm_window) begin
+      warm_rise = now;
+      warm_rose = 1;
+    end
+    rst_q = rst;
+    if (!warm_window) return;
+
+    // Note the runs that the frozen guard shows out of service or in their release wait
+    if (now == warm_freeze) begin
+      for (int unsigned p = 0; p < PARTS; p++) begin
+        warm_keeps[p] = part_vif.clamp[p] ||
+            (part_vif.quiesce_req[p] && ack_high[p] >= ACK_SEEN_CYCLES) ||
+            (run_clamped[p] && !part_vif.quiesce_req[p] && part_vif.quiesce_ack[p]);
+      end
+    end
+    if (warm_rose && now >= warm_fall + WARM_COUNT_AFTER_FALL &&
+        now >= warm_rise + WARM_COUNT_AFTER_RISE) begin
+      count_after_warm();
+      warm_window = 0;
+    end
+  endfunction
+
+  // Drop the pending requests, keep the runs that must end, and allow the
+  // runs whose fate the ports cannot tell
+  protected function void count_after_warm();
+    for (int unsigned p = 0; p < PARTS; p++) begin
+      int unsigned open = (run_open[p] || run_maybe[p]) ? 1 : 0;
+      int unsigned earlier = (ends_allowed[p] > warm_deferred[p]) ?
+          ends_allowed[p] - warm_deferred[p] : 0;
+      if (run_open[p] && !warm_keeps[p]) begin
+        run_open[p]  = 0;
+        run_maybe[p] = 1;
+      end
+      ends_allowed[p] = open + ((earlier > open) ? warm_slack : 0) + warm_deferred[p] +
+          tap_requests[p];
+      ends_unbounded[p] = 0;
+      request_waits[p] = 0;
+    end
+    keyon_mask = 0;
+    periodic_mask = 0;
+    timer_period = 0;
+  endfunction
+
+  // Count each sm_done against the requests and runs open for its partition
+  protected function void count_ends(longint unsigned now);
+    for (int unsigned p = 0; p < PARTS; p++) begin
+      int unsigned result;
+      bit of_run;
+      if (vif.done[p] !== 1'b1) continue;
+      result = vif.result[p];
+
+      // A run ends only once quiesce_req has fallen, except when a reset-done
+      // timeout holds it. An end before that cancels a request behind the run.
+      of_run = (run_open[p] || run_maybe[p]) &&
+          (part_vif.quiesce_req[p] !== 1'b1 || result == MODEL_RESET_TIMEOUT);
+
+      // An ABORTED or BUDGET end taken for the run's may have been the
+      // cancellation of the request behind it, which the run's own end can follow
+      if (!of_run && run_doubt[p] && (result == MODEL_PASS || result == MODEL_FAIL ||
+                                      result == MODEL_QUIESCE_TIMEOUT)) begin
+        foreach (owed[p][i]) if (owed[p][i].cycle == run_doubt_cycle[p]) owed[p][i].required = 0;
+        of_run = 1;
+      end
+      run_doubt[p] = of_run && (result == MODEL_ABORTED || result == MODEL_BUDGET);
+      run_doubt_cycle[p] = now;
+      counted_dones++;
+      if (result > MODEL_ACK_STUCK) begin
+        count_error($sformatf("partition %0d: sm_done with result %0d, not a result code", p, result));
+      end
+      if (ends_allowed[p] > 0) begin
+        ends_allowed[p]--;
+      end else if (!ends_unbounded[p]) begin
+        count_error($sformatf(
+                    "partition %0d: sm_done result %0d with no request or run left to end, a second end",
+                    p,
+                    result
+                    ));
+      end
+      if (!of_run && (result == MODEL_PASS || result == MODEL_FAIL ||
+                      result == MODEL_QUIESCE_TIMEOUT)) begin
+        count_error($sformatf(
+                    "partition %0d: sm_done result %0d with no run that raised quiesce_req", p, result
+                    ));
+      end
+      if (result != MODEL_PASS) begin
+        blh_top_owed_t item;
+        item.result = result;
+        item.required = of_run || !(result == MODEL_ABORTED || result == MODEL_BUDGET);
+        item.cycle = now;
+        owed[p].push_back(item);
+      end
+      if (of_run) begin
+        run_open[p] = 0;
+        run_maybe[p] = 0;
+        run_clamped[p] = 0;
+      end
+      request_waits[p] = 0;
+    end
+  endfunction
+
+  // Match each report taken to the oldest run end of its partition with its code
+  protected function void count_reports(longint unsigned now);
+    int unsigned p;
+    int unsigned code;
+    int match = -1;
+    if (vif.fault_valid !== 1'b1 || vif.fault_ready !== 1'b1) return;
+    p = vif.fault_partition;
+    code = vif.fault_code;
+    counted_reports++;
+    if (p >= PARTS) begin
+      count_error($sformatf("fault report names partition %0d", p));
+      return;
+    end
+
+    // Two ends with one code may be a run's and a cancelled request's, so
+    // the report goes to the one that owes it
+    foreach (owed[p][i]) begin
+      if (owed[p][i].result == code && owed[p][i].cycle < now && owed[p][i].required) begin
+        match = i;
+        break;
+      end
+    end
+    if (match < 0) begin
+      foreach (owed[p][i]) begin
+        if (owed[p][i].result == code && owed[p][i].cycle < now) begin
+          match = i;
+          break;
+        end
+      end
+    end
+    if (match < 0) begin
+      count_error($sformatf(
+                  "partition %0d: fault report code %0d matches no run end, a second report",
+                  p,
+                  code
+                  ));
+      return;
+    end
+    for (int i = 0; i < match; i++) begin
+      if (owed[p][i].required && owed[p][i].result != code) begin
+        count_error($sformatf(
+                    "partition %0d: no fault report for the end with result %0d in cycle %0d before a later report",
+                    p,
+                    owed[p][i].result,
+                    owed[p][i].cycle
+                    ));
+      end
+    end
+    for (int i = 0; i <= match; i++) void'(owed[p].pop_front());
+  endfunction
+
+  // Open a run at each rise of quiesce_req
+  protected function void count_starts();
+    for (int unsigned p = 0; p < PARTS; p++) begin
+      ack_high[p] = (part_vif.quiesce_ack[p] === 1'b1) ? ack_high[p] + 1 : 0;
+      if (part_vif.quiesce_req[p] === 1'b1 && !quiesce_q[p]) begin
+        // A run dropped by a warm reset is known dead once the next one starts
+        if (run_maybe[p]) begin
+          run_maybe[p] = 0;
+          if (ends_allowed[p] > 0) ends_allowed[p]--;
+        end
+        if (run_open[p]) begin
+          count_error($sformatf("partition %0d: quiesce_req rose before the last run ended", p));
+        end else if (ends_allowed[p] == 0 && !ends_unbounded[p]) begin
+          count_error($sformatf("partition %0d: quiesce_req rose with no request open", p));
+        end
+        run_open[p] = 1;
+        run_clamped[p] = 0;
+        run_doubt[p] = 0;
+      end
+      if (run_open[p] && part_vif.clamp[p] === 1'b1) run_clamped[p] = 1;
+      quiesce_q[p] = (part_vif.quiesce_req[p] === 1'b1);
+    end
+  endfunction
+
+  // Requests from the safety manager and from register writes on APB
+  protected function void count_inputs(longint unsigned now);
+    for (int unsigned p = 0; p < PARTS; p++) begin
+      if (vif.test_req[p] === 1'b1 && vif.abort[p] !== 1'b1) count_request(p, now, 0, 1);
+    end
+    if (apb_vif.PSEL === 1'b1 && apb_vif.PENABLE === 1'b1 && apb_vif.PREADY === 1'b1 &&
+        apb_vif.PWRITE === 1'b1 && apb_vif.PSLVERR !== 1'b1) begin
+      count_write(now, apb_vif.PADDR, apb_vif.PWDATA, apb_vif.PSTRB, 0);
+    end
+  endfunction
+
+  protected function void count_request(int unsigned p, longint unsigned now, bit from_tap,
+                                        bit must_end);
+    ends_allowed[p]++;
+    if (warm_window) warm_deferred[p]++;
+    if (from_tap) tap_requests[p]++;
+    if (must_end && !from_tap && !warm_window) begin
+      request_waits[p] = 1;
+      last_request[p]  = now;
+    end
+  endfunction
+
+  // A write that can request runs, whichever port it came from
+  protected function void count_write(longint unsigned now, bit [15:0] addr, bit [31:0] data,
+                                      bit [3:0] strobes, bit from_tap);
+    bit [31:0] mask;
+    bit [31:0] bits;
+    for (int unsigned b = 0; b < 4; b++) mask[8*b+:8] = {8{strobes[b]}};
+    bits = data & mask;
+    case ({addr[15:2], 2'b00})
+      blh_top_regs::CMD_START: begin
+        for (int unsigned p = 0; p < PARTS; p++) if (bits[p]) count_request(p, now, from_tap, 1);
+      end
+      blh_top_regs::CMD_RECOVER: begin
+        for (int unsigned p = 0; p < PARTS; p++) if (bits[p]) count_request(p, now, from_tap, 0);
+      end
+      blh_top_regs::CMD_KEYON: begin
+        if (bits[0]) begin
+          for (int unsigned p = 0; p < PARTS; p++) begin
+            if (keyon_mask[p]) count_request(p, now, from_tap, 0);
+          end
+        end
+      end
+      blh_top_regs::KEYON_MASK: keyon_mask = (keyon_mask & ~mask) | bits;
+      blh_top_regs::PERIODIC_MASK: periodic_mask = (periodic_mask & ~mask) | bits;
+      blh_top_regs::TIMER_PERIOD: timer_period = (timer_period & ~mask) | bits;
+      default: ;
+    endcase
+
+    // The timer may request any number of runs until a reset clears it
+    if (timer_period != 0) begin
+      for (int unsigned p = 0; p < PARTS; p++) if (periodic_mask[p]) ends_unbounded[p] = 1;
+    end
+  endfunction
+
+  // Follow the TAP pins and count every register-access write at its update
+  protected task watch_tap();
+    int unsigned state = 0;
+    bit [3:0] ir = 4'b0001;
+    bit [3:0] ir_shift;
+    bit [49:0] dr;
+    forever begin
+      @(posedge tap_vif.tck or negedge tap_vif.trst_n or negedge part_vif.por_n);
+      if (tap_vif.trst_n !== 1'b1 || part_vif.por_n !== 1'b1) begin
+        state = 0;
+        ir = 4'b0001;
+        continue;
+      end
+
+      // Take the scan bits, with a status capture read as zeros
+      case (state)
+        3: dr = '0;
+        4: dr = {tap_vif.tdi, dr[49:1]};
+        10: ir_shift = 4'b0001;
+        11: ir_shift = {tap_vif.tdi, ir_shift[3:1]};
+        default: ;
+      endcase
+      state = blh_tap_agent::next_state(state, tap_vif.tms);
+      if (state == 15) ir = ir_shift;
+      if (state == 8 && ir == blh_tap_agent::IR_REGACC && dr[1:0] == 2'd2) begin
+        count_write(part_vif.cycle, dr[17:2], dr[49:18], 4'hF, 1);
+      end
+    end
+  endtask
+
+  // Return 1 while a run or a required report is still to come
+  function bit count_open();
+    for (int unsigned p = 0; p < PARTS; p++) begin
+      if (run_open[p]) return 1;
+      foreach (owed[p][i]) if (owed[p][i].required) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Take every report, wait for the open runs, and fail on any end still missing
+  task count_finish(int unsigned limit);
+    int unsigned waited = 0;
+    if (part_vif.por_n !== 1'b1 || part_vif.rst_n !== 1'b1 || warm_window) begin
+      blh_top_log::info("run-end count: the test ended in a reset, open ends not checked");
+      return;
+    end
+    ready_percent = 100;
+    while (count_open() && waited < limit) begin
+      @(negedge vif.clk);
+      waited++;
+    end
+    for (int unsigned p = 0; p < PARTS; p++) begin
+      if (run_open[p]) begin
+        count_error($sformatf("partition %0d: a run that raised quiesce_req never ended", p));
+      end
+      foreach (owed[p][i]) begin
+        if (owed[p][i].required) begin
+          count_error($sformatf(
+                      "partition %0d: no fault report for the end with result %0d in cycle %0d",
+                      p,
+                      owed[p][i].result,
+                      owed[p][i].cycle
+                      ));
+        end
+      end
+    end
+    blh_top_log::info($sformatf(
+                      "run-end count: %0d sm_done, %0d fault reports, %0d warm resets, %0d errors",
+                      counted_dones,
+                      counted_reports,
+                      counted_warm_resets,
+                      count_errors
+                      ));
+  endtask
 endclass

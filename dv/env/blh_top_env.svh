@@ -15,12 +15,16 @@ class blh_top_env;
 
   int unsigned counters_seen;
 
+  // Cycles that the end of a test waits for open runs and reports
+  localparam int unsigned END_DRAIN_LIMIT = 20000;
+
   function new(virtual blh_apb_if apb_vif, virtual blh_tap_if tap_vif, virtual blh_sm_if sm_vif,
                virtual blh_ate_if ate_vif, virtual blh_part_if part_vif);
     this.part_vif = part_vif;
     apb = new(apb_vif);
     tap = new(tap_vif);
     sm = new(sm_vif);
+    sm.attach(apb_vif, tap_vif, part_vif);
     ate = new(ate_vif);
     scoreboard = new(part_vif);
   endfunction
@@ -60,6 +64,7 @@ class blh_top_env;
     ate.init();
     fork
       sm.run();
+      sm.count();
       ate.run();
       scoreboard.run();
     join_none
@@ -315,6 +320,28 @@ class blh_top_env;
     disarm(p);
     check_outcome(run, result);
     check_counters();
+  endtask
+
+  // Check that every request still open at the end is pending or running
+  task check_ends();
+    bit [31:0] pending;
+    bit [31:0] running;
+    bit strict = apb.strict_waits;
+    sm.count_finish(END_DRAIN_LIMIT);
+    if (part_vif.por_n !== 1'b1 || part_vif.rst_n !== 1'b1) return;
+    apb.strict_waits = 0;
+    apb.read(blh_top_regs::PENDING, pending);
+    apb.read(blh_top_regs::RUNNING, running);
+    apb.strict_waits = strict;
+    for (int unsigned p = 0; p < PARTS; p++) begin
+      if (sm.request_waits[p] && !pending[p] && !running[p]) begin
+        blh_top_log::error($sformatf(
+                           "run-end count: partition %0d: the request in cycle %0d neither ended nor is pending or running",
+                           p,
+                           sm.last_request[p]
+                           ));
+      end
+    end
   endtask
 
   // Report the partition and checker counters when they grow

@@ -34,6 +34,7 @@ class blh_top_tests;
         env.power_on();
         dispatch();
         env.wait_cycles(20);
+        env.check_ends();
         env.check_counters();
         finished = 1;
       end
