@@ -16,10 +16,11 @@ TOP_TESTS_GAPS := result_codes fault_interval_bits source_priorities request_mee
 	abort_reset_expiry abort_exit_sweep
 TOP_TESTS_ACCESS := abort_deadline reset_warm_report
 TOP_TESTS_WARM_DONE := reset_warm_done
+TOP_TESTS_RESET_ONCE := reset_end_once reset_end_once_faults reset_warm_pulses
 TOP_TESTS := bist_e2e bist_wrong_golden bist_x_source dr01_top overhead sample_kyupy ate_run \
 	tap_openocd invariants_random $(TOP_TESTS_DEPTH) $(TOP_TESTS_ATE) $(TOP_TESTS_DIAG) \
 	$(TOP_TESTS_RANDOM) $(TOP_TESTS_RESET) $(TOP_TESTS_TAP) $(TOP_TESTS_COV) $(TOP_TESTS_DR16) \
-	$(TOP_TESTS_ACCESS) $(TOP_TESTS_GAPS) $(TOP_TESTS_WARM_DONE)
+	$(TOP_TESTS_ACCESS) $(TOP_TESTS_GAPS) $(TOP_TESTS_WARM_DONE) $(TOP_TESTS_RESET_ONCE)
 TOP_TEST ?= $(TOP_TESTS)
 
 # A test named <test>_s<N> for a test listed here runs with seed N

@@ -1,0 +1,719 @@
+// Warm reset across every kind of run end, and short warm-reset pulses
+
+// Run the test named by +TEST when it belongs here
+task dispatch_reset_once(output bit handled);
+  handled = 1;
+  case (name)
+    "reset_end_once": reset_end_once('{ONCE_PASS, ONCE_FAIL, ONCE_ABORTED, ONCE_BUDGET});
+    "reset_end_once_faults": begin
+      reset_end_once('{ONCE_QUIESCE, ONCE_RESET, ONCE_RECOVER, ONCE_CRC, ONCE_CONFIG});
+    end
+    "reset_warm_pulses": reset_warm_pulses();
+    default: handled = 0;
+  endcase
+endtask
+
+// Kinds of run end that a directed run produces
+localparam int ONCE_PASS = 0;
+localparam int ONCE_FAIL = 1;
+localparam int ONCE_ABORTED = 2;
+localparam int ONCE_BUDGET = 3;
+localparam int ONCE_QUIESCE = 4;
+localparam int ONCE_RESET = 5;
+localparam int ONCE_RECOVER = 6;
+localparam int ONCE_CRC = 7;
+localparam int ONCE_CONFIG = 8;
+
+// What the safety manager sees of the run end across the reset
+localparam int OUTCOME_BEFORE = 0;
+localparam int OUTCOME_KEPT = 1;
+localparam int OUTCOME_RECOVERED = 2;
+localparam int OUTCOME_DROPPED = 3;
+
+// Run state in the first frozen cycle, as the specification defines it
+localparam int ONCE_OTHER = 0;
+localparam int ONCE_OUT_OF_SERVICE = 1;
+localparam int ONCE_RELEASE_WAIT = 2;
+
+localparam int ONCE_PART = int'(GENERIC_PART);
+localparam int ONCE_QUIESCE_TIMEOUT = 40;
+localparam int ONCE_RESET_TIMEOUT = 40;
+localparam int ONCE_TRACE_LIMIT = 20_000;
+localparam int ONCE_END_LIMIT = 4000;
+localparam int ONCE_QUIET_CYCLES = 100;
+localparam int ONCE_LONG_PULSE = 12;
+
+// Edges of the warm reset, numbered from the first that samples rst_n low:
+// the guard freezes after edge 3 and the internal reset asserts after edge
+// 5. A sample taken j cycles after rst_n falls shows the cycle after edge j.
+localparam int ONCE_FREEZE_EDGE = 3;
+localparam int ONCE_RESET_EDGE = 5;
+localparam int ONCE_SHORT_EDGE = 4;
+localparam int ONCE_THAW_AFTER_EDGE = 8;
+
+// Cycles L from the cycle in which an end leaves the sequencer to its
+// sm_done, and the edge after the larger of H and 4 at which a kept end shows
+localparam int ONCE_END_LENGTH =
+    int'(blh_pkg::FABRIC_ROUND_TRIP / 2 + blh_pkg::UNIT_PORT_STAGES + 2);
+localparam int ONCE_KEPT_EDGE = ONCE_END_LENGTH + 10;
+
+// The sweep runs from a round trip before that cycle to a round trip plus
+// eight after it
+localparam int ONCE_ROUND_TRIP = int'(blh_pkg::CENTRAL_ROUND_TRIP);
+localparam int ONCE_SWEEP_AFTER = ONCE_ROUND_TRIP + 8;
+
+blh_top_run once_run;
+int unsigned once_result;
+int unsigned once_interval;
+longint once_done_offset;
+int unsigned once_trace[$];
+bit once_trace_port[$];
+int unsigned once_outcomes[4];
+longint once_done_cycles[$];
+int unsigned once_done_results[$];
+bit once_watch_on;
+
+function string once_kind_name(int unsigned kind);
+  case (kind)
+    ONCE_PASS: return "pass";
+    ONCE_FAIL: return "fail";
+    ONCE_ABORTED: return "aborted";
+    ONCE_BUDGET: return "budget";
+    ONCE_QUIESCE: return "quiesce timeout";
+    ONCE_RESET: return "reset-done timeout";
+    ONCE_RECOVER: return "recovered";
+    ONCE_CRC: return "CRC error";
+    ONCE_CONFIG: return "configuration error";
+    default: return "unknown";
+  endcase
+endfunction
+
+function string once_outcome_name(int unsigned outcome);
+  case (outcome)
+    OUTCOME_BEFORE: return "sm_done before the reset";
+    OUTCOME_KEPT: return "kept end after the thaw";
+    OUTCOME_RECOVERED: return "RECOVERED";
+    default: return "dropped";
+  endcase
+endfunction
+
+// Build the run of a kind and its own result
+task once_prepare(int unsigned kind);
+  int unsigned p = ONCE_PART;
+  case (kind)
+    ONCE_PASS, ONCE_RESET, ONCE_RECOVER: once_run = phase_run(p, 1, 1, 3);
+    ONCE_FAIL: begin
+      once_run = phase_run(p, 1, 2, 3);
+      once_run.golden_flip[0] = 1'b1;
+    end
+    ONCE_ABORTED, ONCE_BUDGET: once_run = phase_run(p, 1, 6, 4);
+    ONCE_CONFIG: begin
+      once_run = generic_run(p, 1, 1, 1, 4, 0);
+      once_run.cfg.ratio_code[0] = 3;
+    end
+    default: once_run = generic_run(p, 1, 1, 1, 4, 0);
+  endcase
+  once_run.compute();
+  case (kind)
+    ONCE_PASS, ONCE_FAIL: once_result = once_run.model.outcome(once_run.expected_crc);
+    ONCE_ABORTED: once_result = MODEL_ABORTED;
+    ONCE_BUDGET: once_result = MODEL_BUDGET;
+    ONCE_QUIESCE: once_result = MODEL_QUIESCE_TIMEOUT;
+    ONCE_RESET: once_result = MODEL_RESET_TIMEOUT;
+    ONCE_RECOVER: once_result = MODEL_RECOVERED;
+    ONCE_CRC: once_result = MODEL_CRC;
+    default: once_result = once_run.model.outcome(once_run.expected_crc);
+  endcase
+  once_interval = (once_result == MODEL_FAIL) ? once_run.model.lowest_fail() : 0;
+  if (kind == ONCE_PASS) blh_top_log::check("model result of the passing run", once_result, MODEL_PASS);
+  if (kind == ONCE_FAIL) blh_top_log::check("model result of the failing run", once_result, MODEL_FAIL);
+  if (kind == ONCE_CONFIG) blh_top_log::check("model result of ratio code 3", once_result, MODEL_CONFIG);
+endtask
+
+// Set the partition's handshakes for the kind; a fence that never answers
+// gives the quiesce timeout, a reset that never answers the reset timeout
+function void once_handshakes(int unsigned kind, bit reset_stuck);
+  blh_tb_part_knobs_t knobs;
+  set_handshakes(ONCE_PART, 2, 5, 2, 2, reset_stuck);
+  knobs = env.part_vif.knobs[ONCE_PART];
+  knobs.fence.never_rise = (kind == ONCE_QUIESCE);
+  env.part_vif.knobs[ONCE_PART] = knobs;
+endfunction
+
+// Program what a warm reset cleared
+task once_program(int unsigned kind);
+  int unsigned p = ONCE_PART;
+  program_globals(200);
+  env.program_config(once_run);
+  env.program_table(once_run);
+  if (kind == ONCE_CRC) begin
+    env.apb.write(blh_top_regs::window(p, blh_top_regs::EXPECTED_CRC), ~once_run.expected_crc);
+  end
+  env.apb.write(blh_top_regs::QUIESCE_TIMEOUT, ONCE_QUIESCE_TIMEOUT);
+  env.apb.write(blh_top_regs::RESET_TIMEOUT, ONCE_RESET_TIMEOUT);
+endtask
+
+// Wait for a port condition of the partition and return its cycle
+task once_wait_port(string what, int unsigned which, output longint at);
+  int unsigned p = ONCE_PART;
+  at = -1;
+  for (int unsigned waited = 0; waited < ONCE_TRACE_LIMIT; waited++) begin
+    bit hit;
+    case (which)
+      0: hit = env.part_vif.reset_req[p];
+      1: hit = env.part_vif.quiesce_req[p];
+      2: hit = !env.part_vif.reset_req[p];
+      default: hit = in_phase(p, PHASE_SHIFT);
+    endcase
+    if (hit) begin
+      at = longint'(env.cycle());
+      return;
+    end
+    env.wait_cycles(1);
+  end
+  blh_top_log::error($sformatf("partition %0d: %s never came", p, what));
+endtask
+
+// Fault the partition with a reset-done timeout and take that end
+task once_fault();
+  int unsigned p = ONCE_PART;
+  blh_top_done_t done;
+  blh_top_report_t report;
+  bit seen;
+  once_handshakes(ONCE_RESET, 1);
+  env.arm(once_run, 0);
+  env.sm.request(p);
+  env.wait_done(p, ONCE_END_LIMIT, done, seen);
+  if (seen) blh_top_log::check("result of the run that faults the partition", done.result,
+                               MODEL_RESET_TIMEOUT);
+  env.wait_report(p, ONCE_END_LIMIT, report, seen);
+  if (!seen) blh_top_log::error("no fault report for the run that faults the partition");
+  env.disarm(p);
+  env.part_vif.cfg_stop[p] = 1'b0;
+  once_handshakes(ONCE_RECOVER, 0);
+endtask
+
+// Start the run and return the port event from which its end has a fixed distance
+task once_start(int unsigned kind, output longint anchor);
+  int unsigned p = ONCE_PART;
+  longint unused;
+  once_handshakes(kind, kind == ONCE_RESET);
+  case (kind)
+    ONCE_CRC, ONCE_CONFIG: begin
+      env.sm.request(p);
+      anchor = longint'(env.cycle());
+    end
+    ONCE_RECOVER: begin
+      // The recover's start waits for a reference cycle, so its end is timed
+      // from the fall of reset_req
+      once_fault();
+      env.apb.write(blh_top_regs::CMD_RECOVER, 32'h1 << p);
+      once_wait_port("reset_req fall", 2, anchor);
+    end
+    ONCE_QUIESCE: begin
+      env.sm.request(p);
+      once_wait_port("quiesce_req", 1, anchor);
+    end
+    ONCE_ABORTED, ONCE_BUDGET: begin
+      env.arm(once_run, 0);
+      env.sm.request(p);
+      once_wait_port("mid-shift", 3, unused);
+      env.part_vif.cfg_stop[p] = 1'b1;
+      if (kind == ONCE_ABORTED) begin
+        env.scoreboard.note_abort(p);
+        env.sm.abort(p);
+      end else begin
+        // A budget below the run's own cost holds the run and ends it through
+        // the abort exit, so its shifts go on until the hold lands
+        env.apb.write(blh_top_regs::BUDGET, env.scoreboard.cost[p] - 1);
+        env.scoreboard.budget_write(env.scoreboard.cost[p] - 1);
+      end
+      once_wait_port("reset_req", 0, anchor);
+    end
+    default: begin
+      env.arm(once_run, 0);
+      env.sm.request(p);
+      once_wait_port("reset_req", 0, anchor);
+    end
+  endcase
+endtask
+
+// Record every sm_done of the partition with its cycle
+task once_watch();
+  while (once_watch_on) begin
+    env.wait_cycles(1);
+    if (env.sm.vif.done[ONCE_PART]) begin
+      once_done_cycles.push_back(longint'(env.cycle()));
+      once_done_results.push_back(env.sm.vif.result[ONCE_PART]);
+    end
+  end
+endtask
+
+// Take the report of an end and check its code and interval
+task once_check_report(int unsigned code, int unsigned interval, string what);
+  blh_top_report_t report;
+  bit seen;
+  env.wait_report(ONCE_PART, ONCE_END_LIMIT, report, seen);
+  if (!seen) begin
+    blh_top_log::error($sformatf("%s: no fault report for result %0d", what, code));
+    return;
+  end
+  blh_top_log::check({what, ": fault code"}, report.code, code);
+  blh_top_log::check({what, ": fault interval"}, report.interval, interval);
+endtask
+
+// Bring a faulted partition back with CMD_RECOVER
+task once_recover_if_faulted(string what);
+  int unsigned p = ONCE_PART;
+  bit [31:0] faulted;
+  blh_top_done_t done;
+  bit seen;
+  env.apb.read(blh_top_regs::FAULTED, faulted);
+  if (!faulted[p]) return;
+  once_handshakes(ONCE_RECOVER, 0);
+  env.apb.write(blh_top_regs::CMD_RECOVER, 32'h1 << p);
+  env.wait_done(p, ONCE_END_LIMIT, done, seen);
+  if (seen) blh_top_log::check({what, ": result of CMD_RECOVER"}, done.result, MODEL_RECOVERED);
+  once_check_report(MODEL_RECOVERED, 0, {what, ", CMD_RECOVER"});
+  env.wait_released(p);
+endtask
+
+// Check that nothing more of the partition comes, and leave it idle
+task once_quiet(string what);
+  int unsigned p = ONCE_PART;
+  blh_top_done_t done;
+  blh_top_report_t report;
+  env.wait_cycles(ONCE_QUIET_CYCLES);
+  while (env.sm.take_done(p, done)) begin
+    blh_top_log::error($sformatf("%s: a further sm_done with result %0d", what, done.result));
+  end
+  while (env.sm.take_report(p, report)) begin
+    blh_top_log::error($sformatf("%s: a further fault report with code %0d", what, report.code));
+  end
+  env.disarm(p);
+  env.part_vif.cfg_stop[p] = 1'b0;
+  env.apb.read_check(blh_top_regs::FAULTED, 0, 32'h1 << p, {"FAULTED after ", what});
+  env.apb.read_check(blh_top_regs::RUNNING, 0, 32'h1 << p, {"RUNNING after ", what});
+endtask
+
+// Note the run's state in this cycle: out of service while clamp is high or
+// quiesce_req is still high after clamp fell, then in its release wait
+function void once_trace_state(ref bit clamped);
+  int unsigned p = ONCE_PART;
+  clamped |= env.part_vif.clamp[p];
+  if (env.part_vif.clamp[p] || (clamped && env.part_vif.quiesce_req[p])) begin
+    once_trace.push_back(ONCE_OUT_OF_SERVICE);
+  end else if (clamped) begin
+    once_trace.push_back(ONCE_RELEASE_WAIT);
+  end else begin
+    once_trace.push_back(ONCE_OTHER);
+  end
+  once_trace_port.push_back(port_out_of_service(p));
+endfunction
+
+// Run without a reset and note the end's distance from the anchor and
+// whether the partition is out of service in each cycle
+task once_reference(int unsigned kind, output longint done_offset);
+  int unsigned p = ONCE_PART;
+  longint anchor;
+  longint done_at = -1;
+  blh_top_done_t done;
+  bit clamped;
+  string what = {"reference ", once_kind_name(kind)};
+  env.sm.dones.delete();
+  env.sm.reports.delete();
+  once_program(kind);
+  once_start(kind, anchor);
+  once_trace.delete();
+  once_trace_port.delete();
+  clamped = 0;
+  for (int unsigned waited = 0; waited < ONCE_TRACE_LIMIT && done_at < 0; waited++) begin
+    once_trace_state(clamped);
+    if (env.sm.vif.done[p]) done_at = longint'(env.cycle());
+    else env.wait_cycles(1);
+  end
+  repeat (ONCE_SWEEP_AFTER + 8) begin
+    env.wait_cycles(1);
+    once_trace_state(clamped);
+  end
+  done_offset = done_at - anchor;
+  begin
+    string states = "";
+    foreach (once_trace[i]) states = {states, $sformatf("%0d", once_trace[i])};
+    blh_top_log::info({what, ": state from the anchor (1 out of service, 2 release wait) ", states});
+  end
+  if (!env.sm.take_done(p, done)) begin
+    blh_top_log::error({what, ": no sm_done"});
+  end else begin
+    blh_top_log::check({what, ": sm_result"}, done.result, once_result);
+  end
+  if (once_result != MODEL_PASS) once_check_report(once_result, once_interval, what);
+  once_recover_if_faulted(what);
+  env.wait_released(p);
+  once_quiet(what);
+endtask
+
+// Edge H' of a pulse of width cycles, the larger of H = width + 1 and 4
+function longint once_edge_high(int unsigned width);
+  return (width + 1 > ONCE_SHORT_EDGE) ? longint'(width + 1) : longint'(ONCE_SHORT_EDGE);
+endfunction
+
+// Outcome that the specification gives for a warm reset whose rst_n falls
+// fall_offset cycles after the anchor. Edge k ends the cycle of the end's
+// sm_done without the reset, and the first frozen cycle decides an end that
+// had not left the sequencer.
+function int unsigned once_expect(int unsigned kind, longint fall_offset,
+                                  output bit out_of_service, output bit faulted);
+  longint freeze = fall_offset + ONCE_FREEZE_EDGE;
+  longint edge_k = once_done_offset - fall_offset + 1;
+  int unsigned state = (freeze >= 0 && freeze < once_trace.size()) ? once_trace[freeze] : 0;
+  int unsigned outcome;
+  out_of_service = (freeze >= 0 && freeze < once_trace_port.size()) ? once_trace_port[freeze] : 0;
+  if (edge_k <= ONCE_RESET_EDGE) begin
+    outcome = OUTCOME_BEFORE;
+  end else if (kind == ONCE_CRC || kind == ONCE_CONFIG) begin
+    outcome = OUTCOME_DROPPED;
+  end else if (edge_k <= ONCE_END_LENGTH + 4) begin
+    outcome = OUTCOME_KEPT;
+  end else begin
+    case (state)
+      ONCE_OUT_OF_SERVICE: outcome = OUTCOME_RECOVERED;
+      ONCE_RELEASE_WAIT: outcome = OUTCOME_KEPT;
+      default: outcome = OUTCOME_DROPPED;
+    endcase
+  end
+
+  // A reset-done timeout that has left the sequencer leaves the partition faulted
+  faulted = (kind == ONCE_RESET) && outcome != OUTCOME_RECOVERED;
+  return outcome;
+endfunction
+
+// Assert rst_n for width cycles with its fall placed by the sweep offset,
+// and check the one outcome that the specification gives
+task once_point(int unsigned kind, int offset, int unsigned width);
+  int unsigned p = ONCE_PART;
+  longint anchor;
+  longint fall_offset = once_done_offset - ONCE_END_LENGTH + offset - ONCE_RESET_EDGE;
+  longint fall;
+  int unsigned outcome;
+  bit out_of_service;
+  bit faulted;
+  bit [31:0] word;
+  string what = $sformatf("%s, rst_n of %0d cycles, internal reset %0d cycles after the end leaves the sequencer",
+                          once_kind_name(kind), width, offset);
+  outcome = once_expect(kind, fall_offset, out_of_service, faulted);
+  blh_top_log::info($sformatf("%s: expect %s", what, once_outcome_name(outcome)));
+  env.sm.dones.delete();
+  env.sm.reports.delete();
+  once_program(kind);
+  once_start(kind, anchor);
+  once_done_cycles.delete();
+  once_done_results.delete();
+  once_watch_on = 1;
+  fork
+    once_watch();
+  join_none
+  if (longint'(env.cycle()) > anchor + fall_offset) begin
+    blh_top_log::error($sformatf("%s: rst_n would fall before the anchor", what));
+    once_watch_on = 0;
+    return;
+  end
+  while (longint'(env.cycle()) < anchor + fall_offset) env.wait_cycles(1);
+
+  // Place rst_n on the cycle
+  expect_recover = '0;
+  expect_faulted = '0;
+  expect_scan_state = '0;
+  expect_recover[p] = out_of_service && !faulted;
+  expect_faulted[p] = out_of_service && faulted;
+  warm_assert(1);
+  fall = longint'(warm_fall);
+  if (kind == ONCE_RESET) once_handshakes(ONCE_RECOVER, 0);
+  env.wait_cycles(width);
+  warm_release();
+  wait (freeze_watch_done);
+
+  // Take the ends
+  case (outcome)
+    OUTCOME_RECOVERED: check_recovery(p, ONCE_END_LIMIT);
+    OUTCOME_DROPPED: env.wait_cycles(2 * ONCE_QUIET_CYCLES);
+    default: begin
+      for (int unsigned waited = 0; waited < ONCE_END_LIMIT && once_done_cycles.size() == 0; waited++) begin
+        env.wait_cycles(1);
+      end
+      if (once_result != MODEL_PASS) once_check_report(once_result, once_interval, what);
+    end
+  endcase
+  env.wait_cycles(ONCE_QUIET_CYCLES);
+  once_watch_on = 0;
+  env.wait_cycles(1);
+  begin
+    blh_top_done_t done;
+    while (env.sm.take_done(p, done)) begin
+    end
+  end
+
+  // Check the count, result and cycle of the ends
+  once_outcomes[outcome]++;
+  if (once_done_cycles.size() != ((outcome == OUTCOME_DROPPED) ? 0 : 1)) begin
+    blh_top_log::error($sformatf("%s: %0d sm_done, expected %s", what, once_done_cycles.size(),
+                                 once_outcome_name(outcome)));
+  end else if (outcome == OUTCOME_BEFORE) begin
+    blh_top_log::check({what, ": sm_result"}, once_done_results[0], once_result);
+    blh_top_log::check({what, ": sm_done cycle after the anchor"}, once_done_cycles[0] - anchor,
+                       once_done_offset);
+  end else if (outcome == OUTCOME_KEPT) begin
+    blh_top_log::check({what, ": sm_result of the kept end"}, once_done_results[0], once_result);
+    blh_top_log::check({what, ": kept sm_done, cycles after rst_n fell"}, once_done_cycles[0] - fall,
+                       once_edge_high(width) + ONCE_KEPT_EDGE - 1);
+  end
+
+  // Check RESULT, which the reset clears and the kept end sets again
+  env.apb.read(blh_top_regs::window(p, blh_top_regs::RESULT), word);
+  case (outcome)
+    OUTCOME_KEPT: begin
+      blh_top_log::check({what, ": RESULT.result"}, word[3:0], once_result);
+      blh_top_log::check({what, ": RESULT.bitmap"}, word[31:16],
+                         (once_result == MODEL_FAIL) ? once_run.model.fail_bitmap : 0);
+    end
+    OUTCOME_RECOVERED: blh_top_log::check({what, ": RESULT.result"}, word[3:0], MODEL_RECOVERED);
+    default: blh_top_log::check({what, ": RESULT.result"}, word[3:0], MODEL_NONE);
+  endcase
+  once_recover_if_faulted(what);
+  env.wait_released(p);
+  once_quiet(what);
+endtask
+
+// rst_n swept across the end of each kind of run, one cycle and long
+task reset_end_once(int unsigned kinds[$]);
+  longint repeated;
+  watchdog_cycles = 4_000_000;
+  env.apb.strict_waits = 0;
+  env.sm.ready_percent = 100;
+  foreach (kinds[i]) begin
+    int unsigned kind = kinds[i];
+    once_prepare(kind);
+    once_outcomes = '{0, 0, 0, 0};
+
+    // Find the end twice without a reset
+    once_reference(kind, once_done_offset);
+    once_reference(kind, repeated);
+    blh_top_log::check($sformatf("%s: cycles from the anchor to sm_done, repeated",
+                                 once_kind_name(kind)), repeated, once_done_offset);
+    blh_top_log::info($sformatf("%s: sm_done %0d cycles after the anchor", once_kind_name(kind),
+                                once_done_offset));
+
+    // Sweep the reset across the end
+    for (int unsigned pulse = 0; pulse < 2; pulse++) begin
+      int unsigned width = (pulse == 0) ? 1 : ONCE_LONG_PULSE;
+      for (int offset = -int'(ONCE_ROUND_TRIP); offset <= int'(ONCE_SWEEP_AFTER); offset++) begin
+        once_point(kind, offset, width);
+      end
+    end
+    blh_top_log::info($sformatf(
+                      "%s: %0d ends before the reset, %0d kept, %0d recovered, %0d dropped",
+                      once_kind_name(kind),
+                      once_outcomes[OUTCOME_BEFORE],
+                      once_outcomes[OUTCOME_KEPT],
+                      once_outcomes[OUTCOME_RECOVERED],
+                      once_outcomes[OUTCOME_DROPPED]
+                      ));
+  end
+  set_handshakes(ONCE_PART);
+  env.apb.strict_waits = 1;
+endtask
+
+// ---------------------------------------------------------------------------
+// Short warm-reset pulses
+// ---------------------------------------------------------------------------
+
+// Pulse widths: one and two cycles, the three cycles up to the freeze, the
+// two more of the freeze lead up to the internal reset, and a long one
+localparam int PULSE_WIDTHS[5] = '{1, 2, 3, 3 + int'(blh_pkg::RESET_FREEZE_LEAD), 20};
+
+// Samples after rst_n falls of the first unfrozen cycle, after edge H' + 8,
+// and of PREADY for a read that the freeze held, two cycles after the thaw
+// takes it
+localparam int PULSE_THAW_AFTER_EDGE = 8;
+localparam int PULSE_HELD_READY = PULSE_THAW_AFTER_EDGE + 2;
+
+// A request counts from edge H' + 3, set after edge H' + 2
+localparam int PULSE_FIRST_REQUEST_EDGE = 2;
+
+bit pulse_apb_on;
+bit pulse_apb_running;
+int unsigned pulse_apb_rounds;
+
+// Register traffic on APB until told to stop
+task pulse_apb_traffic();
+  pulse_apb_running = 1;
+  while (pulse_apb_on) begin
+    bit [31:0] value = $urandom & 32'hFF_FFFF;
+    bit [31:0] word;
+    env.apb.write(REG_RERUN_LIMIT, value);
+    env.apb.read(REG_RERUN_LIMIT, word);
+    if (word != value) blh_top_log::error($sformatf("RERUN_LIMIT %h, written %h", word, value));
+    pulse_apb_rounds++;
+  end
+  pulse_apb_running = 0;
+endtask
+
+// Runs in several states: a mid-shift, b waiting for a slow reset_done, c
+// waiting for a slow quiesce_ack, with APB and TAP traffic
+task pulse_traffic(int unsigned a, int unsigned b, int unsigned c);
+  bit reached;
+  program_globals(200);
+  set_handshakes(b, 2, 2, 300, 2);
+  set_handshakes(c, 3000, 2);
+  launch(phase_run(b, 1, 2, 4));
+  launch(phase_run(c, 1, 2, 4));
+  launch(phase_run(a, 2, 12, 5));
+  background_on = 1;
+  fork
+    tap_traffic();
+  join_none
+  pulse_apb_on = 1;
+  fork
+    pulse_apb_traffic();
+  join_none
+  wait_phases('{a, b, c}, '{PHASE_SHIFT, PHASE_RESET_WAIT, PHASE_QUIESCE}, 100000, reached);
+
+  // Free the APB port for the accesses that the test places itself
+  pulse_apb_on = 0;
+  while (pulse_apb_running) env.wait_cycles(1);
+  expect_recover = '0;
+  expect_faulted = '0;
+  expect_recover[a] = 1'b1;
+  expect_recover[b] = 1'b1;
+  expect_scan_state = '0;
+  expect_scan_state[a] = 1'b1;
+endtask
+
+// Follow every run of the round to its end after the reset
+task pulse_settle(int unsigned a, int unsigned b, int unsigned c, string what);
+  background_on = 0;
+  while (tap_traffic_running) env.wait_cycles(1);
+  fork
+    check_recovery(a);
+    check_recovery(b);
+  join
+  env.disarm(c);
+  env.part_vif.cfg_stop[c] = 1'b0;
+  set_handshakes(b);
+  set_handshakes(c);
+  env.wait_released(c, 2000);
+  check_no_done(c, {"for the run dropped in its quiesce wait, ", what});
+endtask
+
+// Take the CRC end of a request that the reset left with an unprogrammed window
+task pulse_check_request(int unsigned p, string what);
+  blh_top_done_t done;
+  bit seen;
+  env.wait_done(p, ONCE_END_LIMIT, done, seen);
+  if (seen) blh_top_log::check({what, ": result"}, done.result, MODEL_CRC);
+  once_check_report_of(p, MODEL_CRC, what);
+endtask
+
+task once_check_report_of(int unsigned p, int unsigned code, string what);
+  blh_top_report_t report;
+  bit seen;
+  env.wait_report(p, ONCE_END_LIMIT, report, seen);
+  if (!seen) blh_top_log::error($sformatf("%s: no fault report for result %0d", what, code));
+  else blh_top_log::check({what, ": fault code"}, report.code, code);
+endtask
+
+// rst_n pulses of each width in mid-traffic. The first pulse of a width
+// holds an APB read from the freeze to the thaw, which times the thaw; the
+// second is followed by an APB read and a safety-manager request in the
+// first cycle after the thaw.
+task reset_warm_pulses();
+  int unsigned a = 1;
+  int unsigned b = 2;
+  int unsigned c = 3;
+  int unsigned q = 0;
+  watchdog_cycles = 2_000_000;
+  env.apb.strict_waits = 0;
+  env.sm.ready_percent = 100;
+  env.tap.reset();
+  for (int unsigned i = 0; i < $size(PULSE_WIDTHS); i++) begin
+    int width = PULSE_WIDTHS[i];
+    longint edge_high = once_edge_high(width);
+    longint fall;
+    longint ready_at = -1;
+    bit [31:0] rdata;
+    bit error;
+    string what = $sformatf("rst_n of %0d cycles", width);
+
+    // Hold a read from the first frozen cycle and time the thaw by its PREADY
+    blh_top_log::info($sformatf("%s: edge H' is %0d, a held read times the thaw", what, edge_high));
+    pulse_traffic(a, b, c);
+    warm_assert();
+    fall = longint'(warm_fall);
+    fork
+      begin
+        env.wait_cycles(ONCE_FREEZE_EDGE + 1);
+        env.apb.transfer(0, blh_top_regs::ID, 0, 0, rdata, error, 0, 1);
+        ready_at = longint'(env.cycle()) - 1;
+      end
+      begin
+        env.wait_cycles(width);
+        warm_release();
+      end
+    join
+    wait (freeze_watch_done);
+    blh_top_log::check({what, ": held read data"}, rdata, 32'h424C_0100);
+    blh_top_log::check({what, ": held read PSLVERR"}, error, 0);
+    blh_top_log::info($sformatf("%s: held read PREADY %0d cycles after rst_n fell, %0d after it rose",
+                                what, ready_at - fall, ready_at - fall - width));
+    blh_top_log::check({what, ": held read PREADY, cycles after rst_n fell"}, ready_at - fall,
+                       edge_high + PULSE_HELD_READY);
+    pulse_settle(a, b, c, what);
+
+    // Access the block in the first cycle after the thaw. A request at edge
+    // H' + 2 is lost, and one at the first unfrozen cycle is taken.
+    blh_top_log::info($sformatf("%s: APB read and request in the first cycle after the thaw", what));
+    pulse_traffic(a, b, c);
+    warm_assert();
+    fall = longint'(warm_fall);
+    fork
+      begin
+        env.wait_cycles(width);
+        warm_release();
+      end
+      begin
+        env.wait_cycles(int'(edge_high) + PULSE_FIRST_REQUEST_EDGE - 1);
+        env.sm.vif.test_req[c] = 1'b1;
+        env.wait_cycles(1);
+        env.sm.vif.test_req[c] = 1'b0;
+      end
+      begin
+        env.wait_cycles(int'(edge_high) + PULSE_THAW_AFTER_EDGE);
+        env.sm.vif.test_req[q] = 1'b1;
+        fork
+          begin
+            env.wait_cycles(1);
+            env.sm.vif.test_req[q] = 1'b0;
+          end
+        join_none
+        apb_first_read(blh_top_regs::ID, 32'h424C_0100, {"the thaw of ", what}, 2, 2);
+      end
+    join
+    wait (freeze_watch_done);
+    pulse_check_request(q, {"request in the first cycle after the thaw of ", what});
+    pulse_settle(a, b, c, what);
+    check_no_done(c, {"for a request at the last edge before the internal reset lifts, ", what});
+    env.apb.read_check(blh_top_regs::PENDING, 0, '1, {"PENDING after ", what});
+    env.apb.read_check(blh_top_regs::RUNNING, 0, '1, {"RUNNING after ", what});
+  end
+  blh_top_log::info($sformatf("%0d APB rounds, %0d TAP rounds in the traffic", pulse_apb_rounds,
+                              tap_traffic_ops));
+
+  // Every partition runs again
+  program_globals(200);
+  for (int unsigned p = 1; p < 4; p++) begin
+    blh_top_run run = phase_run(p, 1, 2, 4);
+    launch(run);
+    finish_run(run);
+  end
+  env.apb.strict_waits = 1;
+endtask
