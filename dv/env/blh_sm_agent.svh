@@ -55,7 +55,6 @@ class blh_sm_agent;
   blh_top_owed_t owed[PARTS][$];
   longint unsigned last_request[PARTS];
   bit request_waits[PARTS];
-  int unsigned ack_high[PARTS];
   int unsigned count_errors;
   int unsigned counted_dones;
   int unsigned counted_reports;
@@ -68,12 +67,10 @@ class blh_sm_agent;
 
   // Warm reset in progress, as seen at rst_n
   protected bit warm_window;
-  protected longint unsigned warm_freeze;
   protected longint unsigned warm_fall;
   protected longint unsigned warm_rise;
   protected bit warm_rose;
   protected bit [PARTS-1:0] warm_keeps;
-  protected int unsigned warm_deferred[PARTS];
   protected bit rst_q = 1'b1;
   protected bit [PARTS-1:0] quiesce_q;
 
@@ -174,16 +171,10 @@ class blh_sm_agent;
   // Run-end count
   // ---------------------------------------------------------------------------
 
-  // Samples after rst_n falls at which the guard's frozen values show, and
-  // after the fall and the rise by which the internal reset has stopped every
-  // end from before it and none from after it has come
+  // Sample after rst_n falls that shows the first frozen cycle, and the
+  // smallest edge H' of the warm-reset sequence
   localparam int unsigned WARM_FREEZE_SAMPLE = 3;
-  localparam int unsigned WARM_COUNT_AFTER_FALL = 8;
-  localparam int unsigned WARM_COUNT_AFTER_RISE = 4;
-  // Cycles of quiesce_ack high at the port after which the sequencer has seen it
-  localparam int unsigned ACK_SEEN_CYCLES = 5;
-  // Ends without a run at the partition that a warm reset may keep
-  int unsigned warm_slack = 1;
+  localparam int unsigned WARM_SHORT_EDGE = 4;
 
   function void attach(virtual blh_apb_if apb_vif, virtual blh_tap_if tap_vif,
                        virtual blh_part_if part_vif);
@@ -236,7 +227,6 @@ class blh_sm_agent;
       tap_requests[p] = 0;
       owed[p].delete();
       request_waits[p] = 0;
-      ack_high[p] = 0;
       quiesce_q[p] = part_vif.quiesce_req[p];
     end
     keyon_mask = 0;
@@ -246,20 +236,15 @@ class blh_sm_agent;
     rst_q = part_vif.rst_n;
   endfunction
 
-  // Follow a warm reset from the fall of rst_n to the point where the ends
-  // from before it are out, and keep what the specification keeps
+  // Follow a warm reset from the fall of rst_n, with edge 1 the first edge
+  // that samples it low and edge H the first that samples it high again
   protected function void count_warm(longint unsigned now);
     bit rst = part_vif.rst_n;
     if (!rst && rst_q) begin
-      if (!warm_window) begin
-        warm_window = 1;
-        warm_freeze = now + WARM_FREEZE_SAMPLE;
-        warm_keeps = '0;
-        foreach (warm_deferred[p]) warm_deferred[p] = 0;
-        counted_warm_resets++;
-      end
+      warm_window = 1;
       warm_fall = now;
       warm_rose = 0;
+      counted_warm_resets++;
     end
     if (rst && !rst_q && warm_window) begin
       warm_rise = now;
@@ -268,34 +253,36 @@ class blh_sm_agent;
     rst_q = rst;
     if (!warm_window) return;
 
-    // Note the runs that the frozen guard shows out of service or in their release wait
-    if (now == warm_freeze) begin
-      for (int unsigned p = 0; p < PARTS; p++) begin
-        warm_keeps[p] = part_vif.clamp[p] ||
-            (part_vif.quiesce_req[p] && ack_high[p] >= ACK_SEEN_CYCLES) ||
-            (run_clamped[p] && !part_vif.quiesce_req[p] && part_vif.quiesce_ack[p]);
-      end
+    // Keep the runs that the first frozen cycle shows out of service or in
+    // their release wait
+    if (now == warm_fall + WARM_FREEZE_SAMPLE) begin
+      for (int unsigned p = 0; p < PARTS; p++) warm_keeps[p] = part_vif.clamp[p] || run_clamped[p];
     end
-    if (warm_rose && now >= warm_fall + WARM_COUNT_AFTER_FALL &&
-        now >= warm_rise + WARM_COUNT_AFTER_RISE) begin
+
+    // Requests count again from edge H' + 3, sampled after edge H' + 2
+    if (warm_rose && now >= warm_fall + warm_edge_high() + 2) begin
       count_after_warm();
       warm_window = 0;
     end
   endfunction
 
-  // Drop the pending requests, keep the runs that must end, and allow the
-  // runs whose fate the ports cannot tell
+  // Edge H', the larger of H and 4
+  protected function longint unsigned warm_edge_high();
+    longint unsigned high = warm_rise - warm_fall + 1;
+    return (high > WARM_SHORT_EDGE) ? high : WARM_SHORT_EDGE;
+  endfunction
+
+  // Drop the pending requests and keep the runs that must end. A run whose
+  // end the ports cannot place, and one end that may have been on its way
+  // from the sequencer, are allowed but not required.
   protected function void count_after_warm();
     for (int unsigned p = 0; p < PARTS; p++) begin
       int unsigned open = (run_open[p] || run_maybe[p]) ? 1 : 0;
-      int unsigned earlier = (ends_allowed[p] > warm_deferred[p]) ?
-          ends_allowed[p] - warm_deferred[p] : 0;
       if (run_open[p] && !warm_keeps[p]) begin
         run_open[p]  = 0;
         run_maybe[p] = 1;
       end
-      ends_allowed[p] = open + ((earlier > open) ? warm_slack : 0) + warm_deferred[p] +
-          tap_requests[p];
+      ends_allowed[p] = open + ((ends_allowed[p] > open) ? 1 : 0) + tap_requests[p];
       ends_unbounded[p] = 0;
       request_waits[p] = 0;
     end
@@ -415,7 +402,6 @@ class blh_sm_agent;
   // Open a run at each rise of quiesce_req
   protected function void count_starts();
     for (int unsigned p = 0; p < PARTS; p++) begin
-      ack_high[p] = (part_vif.quiesce_ack[p] === 1'b1) ? ack_high[p] + 1 : 0;
       if (part_vif.quiesce_req[p] === 1'b1 && !quiesce_q[p]) begin
         // A run dropped by a warm reset is known dead once the next one starts
         if (run_maybe[p]) begin
@@ -449,9 +435,9 @@ class blh_sm_agent;
 
   protected function void count_request(int unsigned p, longint unsigned now, bit from_tap,
                                         bit must_end);
-    ends_allowed[p]++;
-    if (warm_window) warm_deferred[p]++;
     if (from_tap) tap_requests[p]++;
+    else if (warm_window) return;
+    ends_allowed[p]++;
     if (must_end && !from_tap && !warm_window) begin
       request_waits[p] = 1;
       last_request[p]  = now;
