@@ -58,7 +58,7 @@ of the physical implementation added DR-15 to DR-19.
      - Every partition-facing output sits in the ``por_n`` guard. A warm
        reset freezes it and forces ``cg_en`` off for an out-of-service
        partition whose clamp is high. Recovery resumes the handshakes from the frozen state.
-     - ``warm_reset_states`` in ``make test-slice`` (every sequencer state and handshake phase) and the warm-reset sweep of ``make test-part-seq``. At the top level in both builds, ``reset_warm`` asserts ``rst_n`` with partitions in the capture window, mid-shift, the quiesce wait, recovery, a diagnosis rerun and the ``reset_done`` fall, while APB and TAP are busy. ``reset_warm_short``, ``reset_warm_snapshot``, ``reset_por`` and ``reset_trst`` cover a one-cycle ``rst_n``, ``rst_n`` during a snapshot, and each other reset alone. ``reset_warm_done`` asserts ``rst_n`` at every cycle from 20 before to 3 after a run's ``sm_done`` and checks that the run ends exactly once, with its own result or with RECOVERED. ``reset_end_sweep`` in ``make test-slice`` (both builds) asserts the internal reset at every cycle from a round trip before to a round trip plus eight after a run end leaves the sequencer, for every end the slice gives, with a one-cycle and a five-cycle reset, and checks that the end reaches ``sm_done`` exactly once or is dropped as the specification gives. ``random_traffic`` (both builds, four seeds) asserts ``rst_n``, ``por_n`` and ``trst_n`` once each, alone, at a random moment of its traffic, reads over APB and TAP in the first cycle after each release, and follows every partition out of service to its RECOVERED end and report.
+     - ``warm_reset_states`` in ``make test-slice`` (every sequencer state and handshake phase) and the warm-reset sweep of ``make test-part-seq``. At the top level in both builds, ``reset_warm`` asserts ``rst_n`` with partitions in the capture window, mid-shift, the quiesce wait, recovery, a diagnosis rerun and the ``reset_done`` fall, while APB and TAP are busy. ``reset_warm_short``, ``reset_warm_snapshot``, ``reset_por`` and ``reset_trst`` cover a one-cycle ``rst_n``, ``rst_n`` during a snapshot, and each other reset alone. ``reset_warm_done`` asserts ``rst_n`` at every cycle from 20 before to 3 after a run's ``sm_done`` and checks that the run ends exactly once, with its own result or with RECOVERED. ``reset_end_sweep`` in ``make test-slice`` (both builds) asserts the internal reset at every cycle from a round trip before to a round trip plus eight after a run end leaves the sequencer, for every end the slice gives, with a one-cycle and a five-cycle reset, and checks that the end reaches ``sm_done`` exactly once or is dropped as the specification gives. ``reset_end_once`` and ``reset_end_once_faults`` in ``make test-top`` (both builds) do the same at the top level for PASS, FAIL, ABORTED, BUDGET, QUIESCE_TIMEOUT, RESET_TIMEOUT, RECOVERED, CRC and CONFIG ends, with a one-cycle and a twelve-cycle ``rst_n``. They place the internal reset from a port event of a reference run and the latency L from the sequencer to ``sm_done``, and check each end's one outcome, its ``sm_done`` cycle, its fault report and ``RESULT``. In every top-level test the safety-manager agent counts each ``sm_done`` and fault report against the requests and runs open for its partition, and fails on a second end or report, on a run or required report that never comes, and on a result code that the specification does not give. ``random_traffic`` (both builds, four seeds) asserts ``rst_n``, ``por_n`` and ``trst_n`` once each, alone, at a random moment of its traffic, reads over APB and TAP in the first cycle after each release, and follows every partition out of service to its RECOVERED end and report.
    * - DR-06
      - A reset-done timeout left a partition faulted, and a warm reset erased
        that. Recovery waited for ever, nothing reported it, and a new run was
@@ -188,7 +188,12 @@ of the physical implementation added DR-15 to DR-19.
        short (``make formal``). The gate-level run of ``reset_warm_short``
        passes on the synthesized small netlist (``make gls-synth-small``)
        and on the synthesized small top with its routed slice macros, and
-       has not run on the routed small top (``make gls-small``).
+       has not run on the routed small top (``make gls-small``). ``reset_warm_pulses``
+       in ``make test-top`` (both builds) gives ``rst_n`` pulses of 1, 2, 3,
+       5 and 20 cycles with partitions mid-shift, in a reset wait and in a
+       quiesce wait while APB and TAP are busy. It times the thaw by an APB
+       read held from the first frozen cycle, and reads over APB with exact
+       wait states in the first cycle after the thaw.
    * - DR-16
      - Boundary flops add two cycles to every round trip. After ``rst_n``, a
        safety-manager request in the first cycle after the release reaches a
@@ -213,7 +218,10 @@ of the physical implementation added DR-15 to DR-19.
        settled hold and as one chain, with a request arriving with the last
        write. It checks the shift activity at the partition ports against the
        budget every cycle, and that every ``COUNTED`` read includes each run
-       that kept shifting across it.
+       that kept shifting across it. ``reset_warm_pulses`` raises a
+       safety-manager request at the last edge before the internal reset
+       lifts, which must be lost, and one in the first cycle after the thaw,
+       which must end once, for pulses of 1 to 20 cycles.
    * - DR-17
      - Large central blocks are cut by size. A path from the fabric's
        prefetch arbiter into the active table's address mux takes 1.1 ns in

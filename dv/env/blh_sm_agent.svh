@@ -242,8 +242,8 @@ class blh_sm_agent;
     bit rst = part_vif.rst_n;
     if (!rst && rst_q) begin
       warm_window = 1;
-      warm_fall = now;
-      warm_rose = 0;
+      warm_fall   = now;
+      warm_rose   = 0;
       counted_warm_resets++;
     end
     if (rst && !rst_q && warm_window) begin
@@ -282,9 +282,9 @@ class blh_sm_agent;
         run_open[p]  = 0;
         run_maybe[p] = 1;
       end
-      ends_allowed[p] = open + ((ends_allowed[p] > open) ? 1 : 0) + tap_requests[p];
+      ends_allowed[p]   = open + ((ends_allowed[p] > open) ? 1 : 0) + tap_requests[p];
       ends_unbounded[p] = 0;
-      request_waits[p] = 0;
+      request_waits[p]  = 0;
     end
     keyon_mask = 0;
     periodic_mask = 0;
@@ -315,7 +315,8 @@ class blh_sm_agent;
       run_doubt_cycle[p] = now;
       counted_dones++;
       if (result > MODEL_ACK_STUCK) begin
-        count_error($sformatf("partition %0d: sm_done with result %0d, not a result code", p, result));
+        count_error($sformatf("partition %0d: sm_done with result %0d, not a result code", p, result
+                    ));
       end
       if (ends_allowed[p] > 0) begin
         ends_allowed[p]--;
@@ -328,9 +329,9 @@ class blh_sm_agent;
       end
       if (!of_run && (result == MODEL_PASS || result == MODEL_FAIL ||
                       result == MODEL_QUIESCE_TIMEOUT)) begin
-        count_error($sformatf(
-                    "partition %0d: sm_done result %0d with no run that raised quiesce_req", p, result
-                    ));
+        count_error(
+            $sformatf(
+            "partition %0d: sm_done result %0d with no run that raised quiesce_req", p, result));
       end
       if (result != MODEL_PASS) begin
         blh_top_owed_t item;
@@ -379,11 +380,9 @@ class blh_sm_agent;
       end
     end
     if (match < 0) begin
-      count_error($sformatf(
-                  "partition %0d: fault report code %0d matches no run end, a second report",
-                  p,
-                  code
-                  ));
+      count_error(
+          $sformatf(
+          "partition %0d: fault report code %0d matches no run end, a second report", p, code));
       return;
     end
     for (int i = 0; i < match; i++) begin
@@ -449,9 +448,10 @@ class blh_sm_agent;
                                       bit [3:0] strobes, bit from_tap);
     bit [31:0] mask;
     bit [31:0] bits;
+    bit [15:0] word_addr = addr & 16'hFFFC;
     for (int unsigned b = 0; b < 4; b++) mask[8*b+:8] = {8{strobes[b]}};
     bits = data & mask;
-    case ({addr[15:2], 2'b00})
+    case (word_addr)
       blh_top_regs::CMD_START: begin
         for (int unsigned p = 0; p < PARTS; p++) if (bits[p]) count_request(p, now, from_tap, 1);
       end

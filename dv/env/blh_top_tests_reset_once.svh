@@ -35,6 +35,12 @@ localparam int ONCE_OTHER = 0;
 localparam int ONCE_OUT_OF_SERVICE = 1;
 localparam int ONCE_RELEASE_WAIT = 2;
 
+// Port events that anchor a run's end
+localparam int PORT_RESET_RISE = 0;
+localparam int PORT_QUIESCE_RISE = 1;
+localparam int PORT_RESET_FALL = 2;
+localparam int PORT_MID_SHIFT = 3;
+
 localparam int ONCE_PART = int'(GENERIC_PART);
 localparam int ONCE_QUIESCE_TIMEOUT = 40;
 localparam int ONCE_RESET_TIMEOUT = 40;
@@ -49,7 +55,6 @@ localparam int ONCE_LONG_PULSE = 12;
 localparam int ONCE_FREEZE_EDGE = 3;
 localparam int ONCE_RESET_EDGE = 5;
 localparam int ONCE_SHORT_EDGE = 4;
-localparam int ONCE_THAW_AFTER_EDGE = 8;
 
 // Cycles L from the cycle in which an end leaves the sequencer to its
 // sm_done, and the edge after the larger of H and 4 at which a kept end shows
@@ -125,13 +130,16 @@ task once_prepare(int unsigned kind);
     default: once_result = once_run.model.outcome(once_run.expected_crc);
   endcase
   once_interval = (once_result == MODEL_FAIL) ? once_run.model.lowest_fail() : 0;
-  if (kind == ONCE_PASS) blh_top_log::check("model result of the passing run", once_result, MODEL_PASS);
-  if (kind == ONCE_FAIL) blh_top_log::check("model result of the failing run", once_result, MODEL_FAIL);
-  if (kind == ONCE_CONFIG) blh_top_log::check("model result of ratio code 3", once_result, MODEL_CONFIG);
+  if (kind == ONCE_PASS)
+    blh_top_log::check("model result of the passing run", once_result, MODEL_PASS);
+  if (kind == ONCE_FAIL)
+    blh_top_log::check("model result of the failing run", once_result, MODEL_FAIL);
+  if (kind == ONCE_CONFIG)
+    blh_top_log::check("model result of ratio code 3", once_result, MODEL_CONFIG);
 endtask
 
-// Set the partition's handshakes for the kind; a fence that never answers
-// gives the quiesce timeout, a reset that never answers the reset timeout
+// Set the partition's handshakes. A fence that never answers gives the
+// quiesce timeout, and a reset that never answers the reset timeout.
 function void once_handshakes(int unsigned kind, bit reset_stuck);
   blh_tb_part_knobs_t knobs;
   set_handshakes(ONCE_PART, 2, 5, 2, 2, reset_stuck);
@@ -160,9 +168,9 @@ task once_wait_port(string what, int unsigned which, output longint at);
   for (int unsigned waited = 0; waited < ONCE_TRACE_LIMIT; waited++) begin
     bit hit;
     case (which)
-      0: hit = env.part_vif.reset_req[p];
-      1: hit = env.part_vif.quiesce_req[p];
-      2: hit = !env.part_vif.reset_req[p];
+      PORT_RESET_RISE: hit = env.part_vif.reset_req[p];
+      PORT_QUIESCE_RISE: hit = env.part_vif.quiesce_req[p];
+      PORT_RESET_FALL: hit = !env.part_vif.reset_req[p];
       default: hit = in_phase(p, PHASE_SHIFT);
     endcase
     if (hit) begin
@@ -184,8 +192,9 @@ task once_fault();
   env.arm(once_run, 0);
   env.sm.request(p);
   env.wait_done(p, ONCE_END_LIMIT, done, seen);
-  if (seen) blh_top_log::check("result of the run that faults the partition", done.result,
-                               MODEL_RESET_TIMEOUT);
+  if (seen)
+    blh_top_log::check("result of the run that faults the partition", done.result,
+                       MODEL_RESET_TIMEOUT);
   env.wait_report(p, ONCE_END_LIMIT, report, seen);
   if (!seen) blh_top_log::error("no fault report for the run that faults the partition");
   env.disarm(p);
@@ -208,16 +217,16 @@ task once_start(int unsigned kind, output longint anchor);
       // from the fall of reset_req
       once_fault();
       env.apb.write(blh_top_regs::CMD_RECOVER, 32'h1 << p);
-      once_wait_port("reset_req fall", 2, anchor);
+      once_wait_port("reset_req fall", PORT_RESET_FALL, anchor);
     end
     ONCE_QUIESCE: begin
       env.sm.request(p);
-      once_wait_port("quiesce_req", 1, anchor);
+      once_wait_port("quiesce_req", PORT_QUIESCE_RISE, anchor);
     end
     ONCE_ABORTED, ONCE_BUDGET: begin
       env.arm(once_run, 0);
       env.sm.request(p);
-      once_wait_port("mid-shift", 3, unused);
+      once_wait_port("mid-shift", PORT_MID_SHIFT, unused);
       env.part_vif.cfg_stop[p] = 1'b1;
       if (kind == ONCE_ABORTED) begin
         env.scoreboard.note_abort(p);
@@ -228,12 +237,12 @@ task once_start(int unsigned kind, output longint anchor);
         env.apb.write(blh_top_regs::BUDGET, env.scoreboard.cost[p] - 1);
         env.scoreboard.budget_write(env.scoreboard.cost[p] - 1);
       end
-      once_wait_port("reset_req", 0, anchor);
+      once_wait_port("reset_req", PORT_RESET_RISE, anchor);
     end
     default: begin
       env.arm(once_run, 0);
       env.sm.request(p);
-      once_wait_port("reset_req", 0, anchor);
+      once_wait_port("reset_req", PORT_RESET_RISE, anchor);
     end
   endcase
 endtask
@@ -284,10 +293,12 @@ task once_quiet(string what);
   blh_top_done_t done;
   blh_top_report_t report;
   env.wait_cycles(ONCE_QUIET_CYCLES);
-  while (env.sm.take_done(p, done)) begin
+  forever begin
+    if (!env.sm.take_done(p, done)) break;
     blh_top_log::error($sformatf("%s: a further sm_done with result %0d", what, done.result));
   end
-  while (env.sm.take_report(p, report)) begin
+  forever begin
+    if (!env.sm.take_report(p, report)) break;
     blh_top_log::error($sformatf("%s: a further fault report with code %0d", what, report.code));
   end
   env.disarm(p);
@@ -340,7 +351,7 @@ task once_reference(int unsigned kind, output longint done_offset);
   begin
     string states = "";
     foreach (once_trace[i]) states = {states, $sformatf("%0d", once_trace[i])};
-    blh_top_log::info({what, ": state from the anchor (1 out of service, 2 release wait) ", states});
+    blh_top_log::info({what, ": out of service (1) and release wait (2) ", states});
   end
   if (!env.sm.take_done(p, done)) begin
     blh_top_log::error({what, ": no sm_done"});
@@ -362,8 +373,8 @@ endfunction
 // fall_offset cycles after the anchor. Edge k ends the cycle of the end's
 // sm_done without the reset, and the first frozen cycle decides an end that
 // had not left the sequencer.
-function int unsigned once_expect(int unsigned kind, longint fall_offset,
-                                  output bit out_of_service, output bit faulted);
+function int unsigned once_expect(int unsigned kind, longint fall_offset, output bit out_of_service,
+                                  output bit faulted);
   longint freeze = fall_offset + ONCE_FREEZE_EDGE;
   longint edge_k = once_done_offset - fall_offset + 1;
   int unsigned state = (freeze >= 0 && freeze < once_trace.size()) ? once_trace[freeze] : 0;
@@ -399,8 +410,13 @@ task once_point(int unsigned kind, int offset, int unsigned width);
   bit out_of_service;
   bit faulted;
   bit [31:0] word;
-  string what = $sformatf("%s, rst_n of %0d cycles, internal reset %0d cycles after the end leaves the sequencer",
-                          once_kind_name(kind), width, offset);
+  string kind_name = once_kind_name(kind);
+  string what = $sformatf(
+      "%s, rst_n of %0d cycles, internal reset %0d cycles after the end leaves the sequencer",
+      kind_name,
+      width,
+      offset
+  );
   outcome = once_expect(kind, fall_offset, out_of_service, faulted);
   blh_top_log::info($sformatf("%s: expect %s", what, once_outcome_name(outcome)));
   env.sm.dones.delete();
@@ -436,9 +452,10 @@ task once_point(int unsigned kind, int offset, int unsigned width);
   // Take the ends
   case (outcome)
     OUTCOME_RECOVERED: check_recovery(p, ONCE_END_LIMIT);
-    OUTCOME_DROPPED: env.wait_cycles(2 * ONCE_QUIET_CYCLES);
+    OUTCOME_DROPPED:   env.wait_cycles(2 * ONCE_QUIET_CYCLES);
     default: begin
-      for (int unsigned waited = 0; waited < ONCE_END_LIMIT && once_done_cycles.size() == 0; waited++) begin
+      repeat (ONCE_END_LIMIT) begin
+        if (once_done_cycles.size() != 0) break;
         env.wait_cycles(1);
       end
       if (once_result != MODEL_PASS) once_check_report(once_result, once_interval, what);
@@ -447,25 +464,27 @@ task once_point(int unsigned kind, int offset, int unsigned width);
   env.wait_cycles(ONCE_QUIET_CYCLES);
   once_watch_on = 0;
   env.wait_cycles(1);
-  begin
+
+  // Drop the agent's copies of the ends that the watch has taken
+  forever begin
     blh_top_done_t done;
-    while (env.sm.take_done(p, done)) begin
-    end
+    if (!env.sm.take_done(p, done)) break;
   end
 
   // Check the count, result and cycle of the ends
   once_outcomes[outcome]++;
   if (once_done_cycles.size() != ((outcome == OUTCOME_DROPPED) ? 0 : 1)) begin
-    blh_top_log::error($sformatf("%s: %0d sm_done, expected %s", what, once_done_cycles.size(),
-                                 once_outcome_name(outcome)));
+    blh_top_log::error(
+        $sformatf(
+        "%s: %0d sm_done, expected %s", what, once_done_cycles.size(), once_outcome_name(outcome)));
   end else if (outcome == OUTCOME_BEFORE) begin
     blh_top_log::check({what, ": sm_result"}, once_done_results[0], once_result);
     blh_top_log::check({what, ": sm_done cycle after the anchor"}, once_done_cycles[0] - anchor,
                        once_done_offset);
   end else if (outcome == OUTCOME_KEPT) begin
     blh_top_log::check({what, ": sm_result of the kept end"}, once_done_results[0], once_result);
-    blh_top_log::check({what, ": kept sm_done, cycles after rst_n fell"}, once_done_cycles[0] - fall,
-                       once_edge_high(width) + ONCE_KEPT_EDGE - 1);
+    blh_top_log::check({what, ": kept sm_done, cycles after rst_n fell"},
+                       once_done_cycles[0] - fall, once_edge_high(width) + ONCE_KEPT_EDGE - 1);
   end
 
   // Check RESULT, which the reset clears and the kept end sets again
@@ -498,10 +517,12 @@ task reset_end_once(int unsigned kinds[$]);
     // Find the end twice without a reset
     once_reference(kind, once_done_offset);
     once_reference(kind, repeated);
-    blh_top_log::check($sformatf("%s: cycles from the anchor to sm_done, repeated",
-                                 once_kind_name(kind)), repeated, once_done_offset);
-    blh_top_log::info($sformatf("%s: sm_done %0d cycles after the anchor", once_kind_name(kind),
-                                once_done_offset));
+    blh_top_log::check($sformatf(
+                       "%s: cycles from the anchor to sm_done, repeated", once_kind_name(kind)),
+                       repeated, once_done_offset);
+    blh_top_log::info(
+        $sformatf("%s: sm_done %0d cycles after the anchor", once_kind_name(kind), once_done_offset
+        ));
 
     // Sweep the reset across the end
     for (int unsigned pulse = 0; pulse < 2; pulse++) begin
@@ -512,7 +533,9 @@ task reset_end_once(int unsigned kinds[$]);
     end
     blh_top_log::info($sformatf(
                       "%s: %0d ends before the reset, %0d kept, %0d recovered, %0d dropped",
-                      once_kind_name(kind),
+                      once_kind_name(
+                          kind
+                      ),
                       once_outcomes[OUTCOME_BEFORE],
                       once_outcomes[OUTCOME_KEPT],
                       once_outcomes[OUTCOME_RECOVERED],
@@ -531,9 +554,8 @@ endtask
 // two more of the freeze lead up to the internal reset, and a long one
 localparam int PULSE_WIDTHS[5] = '{1, 2, 3, 3 + int'(blh_pkg::RESET_FREEZE_LEAD), 20};
 
-// Samples after rst_n falls of the first unfrozen cycle, after edge H' + 8,
-// and of PREADY for a read that the freeze held, two cycles after the thaw
-// takes it
+// The first unfrozen cycle follows edge H' + 8, and a read that the freeze
+// held has PREADY two cycles after the thaw takes it
 localparam int PULSE_THAW_AFTER_EDGE = 8;
 localparam int PULSE_HELD_READY = PULSE_THAW_AFTER_EDGE + 2;
 
@@ -663,15 +685,20 @@ task reset_warm_pulses();
     wait (freeze_watch_done);
     blh_top_log::check({what, ": held read data"}, rdata, 32'h424C_0100);
     blh_top_log::check({what, ": held read PSLVERR"}, error, 0);
-    blh_top_log::info($sformatf("%s: held read PREADY %0d cycles after rst_n fell, %0d after it rose",
-                                what, ready_at - fall, ready_at - fall - width));
+    blh_top_log::info($sformatf(
+                      "%s: held read PREADY %0d cycles after rst_n fell, %0d after it rose",
+                      what,
+                      ready_at - fall,
+                      ready_at - fall - width
+                      ));
     blh_top_log::check({what, ": held read PREADY, cycles after rst_n fell"}, ready_at - fall,
                        edge_high + PULSE_HELD_READY);
     pulse_settle(a, b, c, what);
 
     // Access the block in the first cycle after the thaw. A request at edge
     // H' + 2 is lost, and one at the first unfrozen cycle is taken.
-    blh_top_log::info($sformatf("%s: APB read and request in the first cycle after the thaw", what));
+    blh_top_log::info($sformatf("%s: APB read and request in the first cycle after the thaw", what
+                      ));
     pulse_traffic(a, b, c);
     warm_assert();
     fall = longint'(warm_fall);
@@ -705,8 +732,9 @@ task reset_warm_pulses();
     env.apb.read_check(blh_top_regs::PENDING, 0, '1, {"PENDING after ", what});
     env.apb.read_check(blh_top_regs::RUNNING, 0, '1, {"RUNNING after ", what});
   end
-  blh_top_log::info($sformatf("%0d APB rounds, %0d TAP rounds in the traffic", pulse_apb_rounds,
-                              tap_traffic_ops));
+  blh_top_log::info(
+      $sformatf("%0d APB rounds, %0d TAP rounds in the traffic", pulse_apb_rounds, tap_traffic_ops
+      ));
 
   // Every partition runs again
   program_globals(200);
