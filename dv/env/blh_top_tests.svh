@@ -34,6 +34,7 @@ class blh_top_tests;
         env.power_on();
         dispatch();
         env.wait_cycles(20);
+        env.check_ends();
         env.check_counters();
         finished = 1;
       end
@@ -77,6 +78,7 @@ class blh_top_tests;
         if (!handled) dispatch_sched(handled);
         if (!handled) dispatch_tap(handled);
         if (!handled) dispatch_access(handled);
+        if (!handled) dispatch_reset_once(handled);
         if (!handled) blh_top_log::error($sformatf("no test named %s", name));
       end
     endcase
@@ -313,4 +315,5 @@ class blh_top_tests;
   `include "blh_top_tests_abort.svh"
   `include "blh_top_tests_tap.svh"
   `include "blh_top_tests_access.svh"
+  `include "blh_top_tests_reset_once.svh"
 endclass
