@@ -5,8 +5,9 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was shown with a concrete
 failing case. The table gives the fix now in the design and the test or run
 that covers it. A second review of the plan added the cases R-01 to R-04,
-the review of the pipelined scan enable added DR-13 and DR-14, and the review
-of the physical implementation added DR-15 to DR-19.
+the review of the pipelined scan enable added DR-13 and DR-14, the review
+of the physical implementation added DR-15 to DR-19, and the review of the
+shadow window RAM added DR-20 and DR-21.
 
 .. list-table::
    :header-rows: 1
@@ -251,3 +252,33 @@ of the physical implementation added DR-15 to DR-19.
      - ``scripts/pnr_report.py`` fails when a block holding Access reports
        no ``tck`` slack (``make pnr-report``). No block holding Access has
        been laid out yet.
+   * - DR-20
+     - A partial-strobe write to a chain-mask word, with ``rst_n`` asserting
+       during its read-modify-write. Flops cleared the window at reset, but
+       the RAM keeps a torn or stale word, and after ``por_n`` random bits.
+       The next snapshot sends the word unchecked, because the CRC covers
+       only the table, and the run fails with no visible cause.
+     - Medium
+     - A valid bit per window word in flops, cleared by both resets and set
+       by a write, gives every read path (APB, TAP, snapshot and the read of
+       a read-modify-write) the word's reset value until it is written. The
+       window port takes no new access from the guard freeze on, so no write
+       is in progress when the internal reset asserts.
+     - Top-level tests ``access_window_warm_reset`` and
+       ``access_window_reset_values`` in both builds, with
+       ``access_window_same_cycle``, ``access_window_rmw_snapshot``,
+       ``access_window_midrun`` and ``access_window_lock_rmw`` for the other
+       meetings on the window port. The Access unit test writes with partial
+       strobes across both resets and the freeze, and the Access checker
+       compares every window read with a mirror of the written words
+       (``make test-access``).
+   * - DR-21
+     - The plan sized central blocks up to 50,000 cells, above the
+       requirements' 40,000-cell line for routing a block whole.
+     - Low
+     - None. The 40,000-cell line decides that the large build is laid out
+       unit by unit, and a unit is the finest cut. Each unit block must route
+       whole within the machine's memory, which the 50,000-cell limit
+       reflects, and the README lists each block with its cell count.
+     - ``make synth-central-large`` prints each block's cells against the
+       limit.

@@ -847,12 +847,16 @@ The snapshot ends with a configuration error when any of these holds:
   is not aligned to the count, or an owned group's ``ATE_OWNER`` does not name
   this partition with its enable set.
 
-A configuration error is reported ahead of a CRC error. While the snapshot
-copies, APB and TAP accesses to the table space (8000h and up, mapped or
-not) or to that partition's window wait (``PREADY`` low on APB). Every other
-access goes on. A write to a partition's window or table while it is running
-lands in the shadow copy and reaches its next run. The slice's run registers and its region of the active
-table change only through that partition's own snapshot.
+A configuration error is reported ahead of a CRC error. While a snapshot
+runs, APB and TAP accesses to the window space (1000h to 1FFFh, every
+partition, mapped or not) and to the table space (8000h and up, mapped or
+not) wait, with ``PREADY`` low on APB and the TAP access pending. Every other
+access goes on. A snapshot does not start while such an access is waiting or
+a read-modify-write holds the window port (see `Partition windows`_), so an
+access waits for one snapshot at most. A write to a partition's window or
+table while it is running lands in the shadow copy and reaches its next run.
+The slice's run registers and its region of the active table change only
+through that partition's own snapshot.
 
 Register access
 ---------------
@@ -860,7 +864,9 @@ Register access
 Both masters see one register space through one register-file port. The APB
 takes exactly two wait states for a read and one for a write (``PREADY`` high
 in the third and second access cycle), except while a snapshot holds the
-access off, after which the same waits apply.
+access off, after which the same waits apply. A held read has ``PREADY`` in
+access cycle 28 at the latest in the small build and
+29 in the large build, and a held write one cycle earlier.
 
 A warm reset never splits a transfer. The register file takes no transfer
 from the cycle the guard freezes until it thaws, and a transfer is either
@@ -903,7 +909,81 @@ registers both take effect. If the APB write sets the lock in that cycle, the
 TAP write is refused. Two table commits (writes to ``CONTROL``) in one cycle
 share the one shadow table port, so the TAP commit waits a cycle and lands
 after the APB commit. When both commit the same entry, the TAP's entry
-remains.
+remains. Two window writes in one cycle share the window port in the same
+way (see `Partition windows`_).
+
+Partition windows
+~~~~~~~~~~~~~~~~~
+
+The stored window words (``RUN_CTRL`` to ``EXPECTED_CRC``, ``CHAIN_MASK`` and
+``WEIGHT``) of every partition are held in a shadow window RAM with one port,
+which the APB, the TAP and the snapshot share. ``RESULT`` and ``STATUS`` are
+status and do not use the port. A window read and a window write with all
+four strobes take the port for the cycle in which the register file takes
+them. A window write with fewer strobes is a read-modify-write. It reads the
+word in the cycle it is taken and writes the merged word in the next, so the
+bytes it does not strobe keep their value, and it holds the port for both
+cycles. It keeps the one wait state of every write, and its ``PSLVERR`` and
+lock check are decided in the first cycle. A TAP write always has four
+strobes, so only APB writes are read-modify-writes. Window reads keep the two
+wait states of every read.
+
+Every window word reads its reset value after ``por_n`` and after ``rst_n``
+until it is written, from the first access after the reset and without an
+extra wait, and a snapshot copies the reset value of every word not written
+since the reset. This holds whatever the RAM held before the reset, because
+the RAM is not cleared. The window port takes no new access from the cycle
+the guard freezes, so no window write is in progress when the internal reset
+asserts.
+
+The outcome of each meeting on the window port:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - APB and TAP write window words in one cycle, APB with all four strobes
+     - The APB write lands in that cycle and the TAP write in the next. When
+       both write one word, the TAP's value remains.
+   * - APB with fewer strobes and TAP write window words in one cycle
+     - The APB read-modify-write holds the port for that cycle and the next,
+       and the TAP write lands in the cycle after. When both write one word,
+       the word ends with the TAP's value in all four bytes.
+   * - A TAP window access arrives during the second cycle of an APB
+       read-modify-write
+     - The TAP access waits one cycle, then reads or writes the merged word.
+   * - APB and TAP read window words in one cycle, or one reads and the
+       other writes
+     - APB goes first and the TAP access waits one cycle, as for every
+       register.
+   * - A read-modify-write and a snapshot start meet, for the same partition
+       or another
+     - A snapshot does not start while an access to the window or table
+       space waits or a read-modify-write holds the port. A window write whose
+       ``PREADY`` comes before the snapshot's hold-off is complete, both
+       cycles of a read-modify-write included, before the snapshot reads the
+       first window word, so that snapshot copies it. A write that the
+       snapshot holds off lands after it and reaches the next run.
+   * - ``rst_n`` asserts during a read-modify-write
+     - A read-modify-write taken before the guard freezes writes its merged
+       word in the next cycle, before the internal reset asserts, and
+       completes with ``PREADY`` as described above. The reset then returns
+       the word to its reset value. One that had not been taken is carried
+       out once after the thaw and merges into the reset value.
+   * - ``rst_n`` asserts during a snapshot's window reads
+     - The snapshot reads no further window word from the freeze on, sends
+       no response and its run is dropped. After the thaw every window word
+       reads its reset value until written, and the next snapshot of the
+       partition copies the reset values, with the CRC and legality checks
+       as for any snapshot.
+   * - The TAP sets the lock between the two cycles of an APB
+       read-modify-write, or in the cycle the APB write is taken
+     - The read-modify-write was taken before the lock, so it lands. The
+       lock refuses only writes taken after it is set. When an APB write of
+       a configuration word meets a TAP write of ``LOCK_KEY`` in one cycle,
+       the APB write is taken first and lands.
 
 Table words
 ~~~~~~~~~~~
@@ -1073,7 +1153,8 @@ Bits        Shifted in (update)                   Captured (status)
 
 A TAP write uses all four byte strobes. A TAP access that meets an APB
 access in one cycle waits one cycle, except when both are writes, which land
-together as described under `Register access`_. Error is set for the same
+together as described under `Register access`_, unless both are table commits
+or both are window writes (see `Partition windows`_). Error is set for the same
 cases that give ``PSLVERR`` on APB, and for any TAP write once the lock is set.
 
 Status reports core in reset from one ``clk`` cycle after the guard freezes
