@@ -15,6 +15,7 @@ rtl/access/blh_regfile.sv
 rtl/access/blh_apb_slave.sv
 rtl/access/blh_tap_ctrl.sv
 rtl/access/blh_tap_bridge.sv
+rtl/access/blh_window_ram.sv
 rtl/access/blh_crc32c.sv
 rtl/access/blh_snapshot.sv
 rtl/access/blh_access.sv

@@ -10,7 +10,7 @@ if {![info exists ::env(FLOW_HOME)]} {
   error "FLOW_HOME is not set, so the ASAP7 RAM macros cannot be read"
 }
 set macro_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
-foreach macro {fakeram7_256x256 fakeram7_64x256} {
+foreach macro {fakeram7_256x256 fakeram7_256x32 fakeram7_64x256} {
   yosys read_liberty -lib $macro_dir/$macro.lib
 }
 

@@ -374,8 +374,8 @@ def flop_to_port(netlist, top, cells, skipped_ports):
 def library_paths(flow_home, build):
     lib_dir = flow_home / "platforms" / "asap7" / "lib" / "NLDM"
     paths = sorted(lib_dir.glob("asap7sc7p5t_*_RVT_FF_nldm_*.lib*"))
-    ram = {"large": "fakeram7_256x256", "small": "fakeram7_64x256"}[build]
-    paths.append(lib_dir / f"{ram}.lib")
+    rams = {"large": ["fakeram7_256x256", "fakeram7_256x32"], "small": ["fakeram7_64x256"]}[build]
+    paths.extend(lib_dir / f"{ram}.lib" for ram in rams)
     for path in paths:
         if not path.is_file():
             raise ReportError(f"{path}: liberty file is missing")

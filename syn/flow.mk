@@ -15,11 +15,12 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
-# Table RAM macro of each build
-BLH_RAM_large = fakeram7_256x256
+# RAM macros of each build, the table RAMs and in the large build the two
+# banks of the window RAM. The small build keeps its window RAM in flops.
+BLH_RAM_large = fakeram7_256x256 fakeram7_256x32
 BLH_RAM_small = fakeram7_64x256
-BLH_RAM_LIBS = $(PLATFORM_DIR)/lib/NLDM/$(BLH_RAM_$(BLH_BUILD)).lib
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/$(BLH_RAM_$(BLH_BUILD)).lef
+BLH_RAM_LIBS = $(foreach ram,$(BLH_RAM_$(BLH_BUILD)),$(PLATFORM_DIR)/lib/NLDM/$(ram).lib)
+export ADDITIONAL_LEFS = $(foreach ram,$(BLH_RAM_$(BLH_BUILD)),$(PLATFORM_DIR)/lef/$(ram).lef)
 export ADDITIONAL_LIBS = $(BLH_RAM_LIBS)
 export MACRO_PLACE_HALO = 2 2
 

@@ -75,9 +75,16 @@ module blh_access
 
   logic snap_busy;
   logic [PART_W-1:0] snap_partition;
-  blh_run_cfg_t cfg_run[NUM_PARTITIONS];
-  logic [DATA_W-1:0] cfg_expected_crc[NUM_PARTITIONS];
-  logic [ATE_BASE_W-1:0] cfg_ate_base[NUM_PARTITIONS];
+  logic window_port_idle;
+
+  logic rf_window_enable;
+  logic rf_window_write;
+  logic [PART_W-1:0] rf_window_partition;
+  logic [WIN_IDX_W-1:0] rf_window_index;
+  logic [DATA_W-1:0] rf_window_write_data;
+  logic snap_window_enable;
+  logic [WIN_IDX_W-1:0] snap_window_index;
+  logic [DATA_W-1:0] window_read_data;
 
   logic rf_table_enable;
   logic rf_table_write;
@@ -220,15 +227,18 @@ module blh_access
       .tap_write_error        (tap_write_error),
       .read_rsp               (read_rsp),
       .snap_busy              (snap_busy),
-      .snap_partition         (snap_partition),
+      .window_port_idle       (window_port_idle),
       .table_enable           (rf_table_enable),
       .table_write            (rf_table_write),
       .table_addr             (rf_table_addr),
       .table_write_data       (rf_table_write_data),
       .table_read_data        (shadow_read_data),
-      .cfg_run                (cfg_run),
-      .cfg_expected_crc       (cfg_expected_crc),
-      .cfg_ate_base           (cfg_ate_base),
+      .window_enable          (rf_window_enable),
+      .window_write           (rf_window_write),
+      .window_partition       (rf_window_partition),
+      .window_index           (rf_window_index),
+      .window_write_data      (rf_window_write_data),
+      .window_read_data       (window_read_data),
       .access_sched_cfg       (access_sched_cfg),
       .access_sched_cmd       (access_sched_cmd),
       .access_fabric_glb_cfg  (access_fabric_glb_cfg),
@@ -259,17 +269,34 @@ module blh_access
       .read_data (shadow_read_data)
   );
 
+  // Shadow windows, shared by the register file and the snapshot engine
+  blh_window_ram u_window_ram (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .reg_enable    (rf_window_enable),
+      .reg_write     (rf_window_write),
+      .reg_partition (rf_window_partition),
+      .reg_index     (rf_window_index),
+      .reg_write_data(rf_window_write_data),
+      .snap_enable   (snap_window_enable),
+      .snap_partition(snap_partition),
+      .snap_index    (snap_window_index),
+      .read_data     (window_read_data)
+  );
+
   // Snapshot engine and active table
   blh_snapshot u_snapshot (
       .clk                      (clk),
       .rst_n                    (rst_n),
+      .guard_freeze             (guard_freeze_q),
       .sched_access_snap_req    (sched_access_snap_req_q),
+      .window_port_idle         (window_port_idle),
       .access_sched_snap_ready  (snap_ready),
       .access_sched_snap_rsp    (access_sched_snap_rsp),
       .access_fabric_snap_word  (access_fabric_snap_word),
-      .cfg_run                  (cfg_run),
-      .cfg_expected_crc         (cfg_expected_crc),
-      .cfg_ate_base             (cfg_ate_base),
+      .window_enable            (snap_window_enable),
+      .window_index             (snap_window_index),
+      .window_read_data         (window_read_data),
       .cfg_ate_owner            (access_fabric_ate_owner),
       .snap_busy                (snap_busy),
       .snap_partition           (snap_partition),

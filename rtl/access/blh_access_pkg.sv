@@ -50,6 +50,18 @@ package blh_access_pkg;
   localparam int unsigned WIN_WORDS = WIN_WEIGHT + WEIGHT_WORDS;
   localparam int unsigned WIN_IDX_W = $clog2(WIN_WORDS);
 
+  // Shadow window RAM, one row per partition
+  localparam int unsigned WINDOW_ROW_WORDS = 1 << WIN_IDX_W;
+  localparam int unsigned WINDOW_DEPTH = NUM_PARTITIONS * WINDOW_ROW_WORDS;
+  localparam int unsigned WINDOW_ADDR_W = PART_W + WIN_IDX_W;
+
+  // Run words built from the window. The run fields below the chain mask come
+  // from the first six window words, and the mask and weight words follow as
+  // they are stored, shifted up by the bits that the run fields leave over.
+  localparam int unsigned RUN_HEADER_W = RUN_CFG_W - NUM_CHAINS - 4 * NUM_WEIGHT_GROUPS;
+  localparam int unsigned RUN_HEADER_WORDS = RUN_HEADER_W / DATA_W;
+  localparam int unsigned RUN_CARRY_W = RUN_HEADER_W % DATA_W;
+
   // Table word parts
   localparam logic [TABLE_PART_W-1:0] PART_SEED_LO = 3'd0;
   localparam logic [TABLE_PART_W-1:0] PART_SEED_HI = 3'd1;
@@ -208,29 +220,74 @@ package blh_access_pkg;
     return value;
   endfunction
 
-  // Run configuration fields from a partition's window words
-  function automatic blh_run_cfg_t window_to_run_cfg(input logic [WIN_WORDS-1:0][DATA_W-1:0] words);
-    blh_run_cfg_t cfg;
-    cfg.mode = words[WIN_RUN_CTRL][0];
-    cfg.diag_en = words[WIN_RUN_CTRL][1];
-    cfg.diag_first_only = words[WIN_RUN_CTRL][2];
-    cfg.num_intervals_m1 = words[WIN_RUN_CTRL][7:4];
-    cfg.divider_m1 = words[WIN_RUN_CTRL][10:8];
-    cfg.chain_len_m1 = words[WIN_RUN_CTRL][16+:LEN_W];
-    cfg.dead_pre = words[WIN_TIMING][3:0];
-    cfg.dead_post = words[WIN_TIMING][7:4];
-    cfg.se_depth = words[WIN_TIMING][9:8];
-    for (int unsigned domain = 0; domain < NUM_DOMAINS; domain++) begin
-      cfg.pulses[domain]  = words[WIN_CAPTURE][3*domain+:3];
-      cfg.stagger[domain] = words[WIN_STAGGER][4*domain+:4];
-      cfg.ratio[domain]   = words[WIN_RATIO][2*domain+:2];
+  // Window words as constants, one row long
+  typedef logic [WINDOW_ROW_WORDS-1:0][DATA_W-1:0] blh_window_row_t;
+
+  function automatic blh_window_row_t window_masks();
+    blh_window_row_t row;
+    row = '0;
+    for (int unsigned index = 0; index < WIN_WORDS; index++) begin
+      row[index] = window_mask(index);
     end
-    cfg.ate_group_base = words[WIN_ATE][GROUP_IDX_W-1:0];
-    cfg.ate_group_count_log2 = words[WIN_ATE][5:4];
-    cfg.ate_init_cycles = words[WIN_ATE][11:8];
-    cfg.chain_mask = words[WIN_CHAIN_MASK+:MASK_WORDS];
-    cfg.weight = words[WIN_WEIGHT+:WEIGHT_WORDS];
-    return cfg;
+    return row;
+  endfunction
+
+  function automatic blh_window_row_t window_resets();
+    blh_window_row_t row;
+    row = '0;
+    for (int unsigned index = 0; index < WIN_WORDS; index++) begin
+      row[index] = window_reset(index);
+    end
+    return row;
+  endfunction
+
+  localparam blh_window_row_t WINDOW_MASKS = window_masks();
+  localparam blh_window_row_t WINDOW_RESETS = window_resets();
+
+  // Place one of the first six window words into the run fields below the mask
+  function automatic logic [RUN_HEADER_W-1:0] run_header_update(
+      input logic [RUN_HEADER_W-1:0] header, input logic [WIN_IDX_W-1:0] index,
+      input logic [DATA_W-1:0] word);
+    blh_run_cfg_t cfg;
+    cfg = blh_run_cfg_t'(RUN_CFG_W'(header));
+    case (int'(index))
+      WIN_RUN_CTRL: begin
+        cfg.mode = word[0];
+        cfg.diag_en = word[1];
+        cfg.diag_first_only = word[2];
+        cfg.num_intervals_m1 = word[7:4];
+        cfg.divider_m1 = word[10:8];
+        cfg.chain_len_m1 = word[16+:LEN_W];
+      end
+      WIN_TIMING: begin
+        cfg.dead_pre  = word[3:0];
+        cfg.dead_post = word[7:4];
+        cfg.se_depth  = word[9:8];
+      end
+      WIN_CAPTURE: begin
+        for (int unsigned domain = 0; domain < NUM_DOMAINS; domain++) begin
+          cfg.pulses[domain] = word[3*domain+:3];
+        end
+      end
+      WIN_STAGGER: begin
+        for (int unsigned domain = 0; domain < NUM_DOMAINS; domain++) begin
+          cfg.stagger[domain] = word[4*domain+:4];
+        end
+      end
+      WIN_RATIO: begin
+        for (int unsigned domain = 0; domain < NUM_DOMAINS; domain++) begin
+          cfg.ratio[domain] = word[2*domain+:2];
+        end
+      end
+      WIN_ATE: begin
+        cfg.ate_group_base = word[GROUP_IDX_W-1:0];
+        cfg.ate_group_count_log2 = word[5:4];
+        cfg.ate_init_cycles = word[11:8];
+      end
+      default: begin
+      end
+    endcase
+    return RUN_HEADER_W'(cfg);
   endfunction
 
 endpackage

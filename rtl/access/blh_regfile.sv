@@ -20,8 +20,8 @@ module blh_regfile
     output blh_reg_rsp_t    read_rsp,
 
     // Snapshot hold-off
-    input logic              snap_busy,
-    input logic [PART_W-1:0] snap_partition,
+    input  logic snap_busy,
+    output logic window_port_idle,
 
     // Shadow table port
     output logic                                table_enable,
@@ -30,10 +30,15 @@ module blh_regfile
     output blh_table_entry_t                    table_write_data,
     input  blh_table_entry_t                    table_read_data,
 
-    // Shadow configuration
-    output blh_run_cfg_t                    cfg_run                [NUM_PARTITIONS],
-    output logic           [    DATA_W-1:0] cfg_expected_crc       [NUM_PARTITIONS],
-    output logic           [ATE_BASE_W-1:0] cfg_ate_base           [NUM_PARTITIONS],
+    // Shadow window port
+    output logic                 window_enable,
+    output logic                 window_write,
+    output logic [   PART_W-1:0] window_partition,
+    output logic [WIN_IDX_W-1:0] window_index,
+    output logic [   DATA_W-1:0] window_write_data,
+    input  logic [   DATA_W-1:0] window_read_data,
+
+    // Live configuration
     output blh_sched_cfg_t                  access_sched_cfg,
     output blh_sw_cmd_t                     access_sched_cmd,
     output blh_glb_cfg_t                    access_fabric_glb_cfg,
@@ -61,6 +66,17 @@ module blh_regfile
   logic tap_hold;
   logic apb_uses_table;
   logic tap_uses_table;
+  logic apb_uses_window;
+  logic tap_uses_window;
+  logic apb_ram_space;
+  logic tap_ram_space;
+  logic apb_window_full;
+  logic apb_window_merge;
+  logic rmw_q;
+  logic [PART_W-1:0] rmw_partition_q;
+  logic [WIN_IDX_W-1:0] rmw_index_q;
+  logic [DATA_W-1:0] rmw_strobe_mask_q;
+  logic [DATA_W-1:0] rmw_strobed_q;
   logic [DATA_W-1:0] apb_strobe_mask;
   logic [DATA_W-1:0] apb_strobed;
   logic [DATA_W-1:0] tap_strobe_mask;
@@ -87,7 +103,6 @@ module blh_regfile
   logic unused_tap_config;
 
   logic [DATA_W-1:0] global_q[GLB_WORDS];
-  logic [DATA_W-1:0] window_q[NUM_PARTITIONS][WIN_WORDS];
 
   blh_sw_cmd_t cmd_q;
   blh_irq_t irq_clear_q;
@@ -102,7 +117,6 @@ module blh_regfile
   blh_read_src_e read_src_q1;
   logic [GLB_IDX_W-1:0] read_global_q1;
   logic [PART_W-1:0] read_partition_q1;
-  logic [WIN_IDX_W-1:0] read_window_q1;
   logic [TABLE_PART_W-1:0] read_part_q1;
   logic [DATA_W-1:0] read_data;
   blh_reg_rsp_t read_rsp_q2;
@@ -113,21 +127,34 @@ module blh_regfile
       .decode(tap_decode)
   );
 
-  // Hold off what the snapshot owns
-  assign apb_hold = guard_freeze || (snap_busy && (apb_req.addr[15] ||
-      (apb_req.addr[15:12] == WINDOW_SPACE && apb_req.addr[11:8] == 4'(snap_partition))));
-  assign tap_hold = guard_freeze || (snap_busy && (tap_req.addr[15] ||
-      (tap_req.addr[15:12] == WINDOW_SPACE && tap_req.addr[11:8] == 4'(snap_partition))));
+  // Window and table space, mapped or not
+  assign apb_ram_space = apb_req.addr[15] || apb_req.addr[15:12] == WINDOW_SPACE;
+  assign tap_ram_space = tap_req.addr[15] || tap_req.addr[15:12] == WINDOW_SPACE;
 
-  // Arbitrate the one port, APB first
+  // Hold off what the snapshot owns, and the TAP while a read-modify-write
+  // holds the window port
+  assign apb_hold = guard_freeze || (snap_busy && apb_ram_space);
+  assign tap_hold = guard_freeze || (snap_busy && tap_ram_space) || (rmw_q && tap_uses_window);
+
+  // A snapshot starts only on a free window port with no window or table
+  // access waiting, so an access waits for one snapshot at most
+  assign window_port_idle = !guard_freeze && !rmw_q && !(apb_req.valid && apb_ram_space) &&
+      !(tap_req.valid && tap_ram_space);
+
+  // Arbitrate the register file, APB first
   assign apb_uses_table = apb_decode.mapped && apb_decode.table_space &&
       (!apb_req.write || apb_decode.table_part == PART_CONTROL);
   assign tap_uses_table = tap_decode.mapped && tap_decode.table_space &&
       (!tap_req.write || tap_decode.table_part == PART_CONTROL);
+  assign apb_uses_window = apb_decode.mapped &&
+      (apb_req.write ? apb_decode.write_dst == WRITE_WINDOW : apb_decode.read_src == READ_WINDOW);
+  assign tap_uses_window = tap_decode.mapped &&
+      (tap_req.write ? tap_decode.write_dst == WRITE_WINDOW : tap_decode.read_src == READ_WINDOW);
 
   assign apb_grant = apb_req.valid && !apb_hold;
   assign tap_grant = tap_req.valid && !tap_hold &&
-      (!apb_grant || (apb_req.write && tap_req.write && !(apb_uses_table && tap_uses_table)));
+      (!apb_grant || (apb_req.write && tap_req.write && !(apb_uses_table && tap_uses_table) &&
+                      !(apb_uses_window && tap_uses_window)));
 
   assign apb_write = apb_grant && apb_req.write;
   assign tap_write = tap_grant && tap_req.write;
@@ -271,43 +298,55 @@ module blh_regfile
     end
   end
 
-  // Partition windows
-  for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_window
-    logic [WIN_WORDS-1:0][DATA_W-1:0] words;
+  // Window writes, a partial strobe reads the word first and writes the
+  // merged word in the next cycle
+  assign apb_window_full = apb_write_ok && apb_decode.write_dst == WRITE_WINDOW &&
+      apb_req.strb == '1;
+  assign apb_window_merge = apb_write_ok && apb_decode.write_dst == WRITE_WINDOW &&
+      apb_req.strb != '1;
 
-    for (genvar index = 0; index < WIN_WORDS; index++) begin : g_word
-      localparam logic [DATA_W-1:0] MASK = window_mask(index);
-      localparam logic [DATA_W-1:0] RESET_VALUE = window_reset(index);
-      logic apb_hit;
-      logic tap_hit;
-      logic [DATA_W-1:0] after_apb;
-      logic [DATA_W-1:0] next_value;
-
-      assign apb_hit = apb_write_ok && apb_decode.write_dst == WRITE_WINDOW &&
-          apb_decode.partition == PART_W'(partition) &&
-          apb_decode.window_index == WIN_IDX_W'(index);
-      assign tap_hit = tap_write_ok && tap_decode.write_dst == WRITE_WINDOW &&
-          tap_decode.partition == PART_W'(partition) &&
-          tap_decode.window_index == WIN_IDX_W'(index);
-      assign after_apb = apb_hit ?
-          ((window_q[partition][index] & ~apb_strobe_mask) | apb_strobed) :
-          window_q[partition][index];
-      assign next_value = tap_hit ? ((after_apb & ~tap_strobe_mask) | tap_strobed) : after_apb;
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          window_q[partition][index] <= RESET_VALUE;
-        end else if (apb_hit || tap_hit) begin
-          window_q[partition][index] <= next_value & MASK;
-        end
-      end
-
-      assign words[index] = window_q[partition][index];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rmw_q <= 1'b0;
+    end else begin
+      rmw_q <= apb_window_merge;
     end
+  end
 
-    assign cfg_run[partition] = window_to_run_cfg(words);
-    assign cfg_expected_crc[partition] = window_q[partition][WIN_EXPECTED_CRC];
-    assign cfg_ate_base[partition] = window_q[partition][WIN_ATE][ATE_BASE_W-1:0];
+  always_ff @(posedge clk) begin
+    if (apb_window_merge) begin
+      rmw_partition_q   <= apb_decode.partition;
+      rmw_index_q       <= apb_decode.window_index;
+      rmw_strobe_mask_q <= apb_strobe_mask;
+      rmw_strobed_q     <= apb_strobed;
+    end
+  end
+
+  // Window port, the merge first. TAP writes carry all four strobes, so
+  // only APB needs the read-modify-write.
+  always_comb begin
+    window_enable = 1'b0;
+    window_write = 1'b0;
+    window_partition = apb_decode.partition;
+    window_index = apb_decode.window_index;
+    window_write_data = apb_strobed & WINDOW_MASKS[apb_decode.window_index];
+    if (rmw_q) begin
+      window_enable = 1'b1;
+      window_write = 1'b1;
+      window_partition = rmw_partition_q;
+      window_index = rmw_index_q;
+      window_write_data = ((window_read_data & ~rmw_strobe_mask_q) | rmw_strobed_q) &
+          WINDOW_MASKS[rmw_index_q];
+    end else if (apb_grant && apb_uses_window) begin
+      window_enable = !apb_req.write || apb_write_ok;
+      window_write  = apb_window_full;
+    end else if (tap_grant && tap_uses_window) begin
+      window_enable = !tap_req.write || tap_write_ok;
+      window_write = tap_req.write;
+      window_partition = tap_decode.partition;
+      window_index = tap_decode.window_index;
+      window_write_data = tap_strobed & WINDOW_MASKS[tap_decode.window_index];
+    end
   end
 
   // Command and clear pulses from both masters
@@ -380,7 +419,6 @@ module blh_regfile
       read_src_q1 <= READ_ZERO;
       read_global_q1 <= '0;
       read_partition_q1 <= '0;
-      read_window_q1 <= '0;
       read_part_q1 <= '0;
     end else begin
       read_valid_q1 <= (apb_grant && !apb_req.write) || (tap_grant && !tap_req.write);
@@ -390,7 +428,6 @@ module blh_regfile
         read_src_q1 <= apb_decode.read_src;
         read_global_q1 <= apb_decode.global_index;
         read_partition_q1 <= apb_decode.partition;
-        read_window_q1 <= apb_decode.window_index;
         read_part_q1 <= apb_decode.table_part;
       end else if (tap_grant && !tap_req.write) begin
         read_tap_q1 <= 1'b1;
@@ -398,7 +435,6 @@ module blh_regfile
         read_src_q1 <= tap_decode.read_src;
         read_global_q1 <= tap_decode.global_index;
         read_partition_q1 <= tap_decode.partition;
-        read_window_q1 <= tap_decode.window_index;
         read_part_q1 <= tap_decode.table_part;
       end
     end
@@ -442,7 +478,7 @@ module blh_regfile
       READ_LOG_EXP_HI: read_data = diag_access_log.record.expected[63:32];
       READ_LOG_ACT_LO: read_data = diag_access_log.record.actual[31:0];
       READ_LOG_ACT_HI: read_data = diag_access_log.record.actual[63:32];
-      READ_WINDOW: read_data = window_q[read_partition_q1][read_window_q1];
+      READ_WINDOW: read_data = window_read_data;
       READ_RESULT: begin
         read_data[3:0] = result.result;
         read_data[4] = result.diag_overflow;

@@ -7,20 +7,22 @@ module blh_snapshot
 (
     input logic clk,
     input logic rst_n,
+    input logic guard_freeze,
 
     // Scheduler
     input  blh_snap_req_t sched_access_snap_req,
+    input  logic          window_port_idle,
     output logic          access_sched_snap_ready,
     output blh_snap_rsp_t access_sched_snap_rsp,
 
     // Run registers of the slices
     output blh_snap_word_t access_fabric_snap_word,
 
-    // Shadow configuration
-    input blh_run_cfg_t                    cfg_run         [NUM_PARTITIONS],
-    input logic           [    DATA_W-1:0] cfg_expected_crc[NUM_PARTITIONS],
-    input logic           [ATE_BASE_W-1:0] cfg_ate_base    [NUM_PARTITIONS],
-    input blh_ate_owner_t [NUM_GROUPS-1:0] cfg_ate_owner,
+    // Shadow window reads
+    output logic                            window_enable,
+    output logic           [ WIN_IDX_W-1:0] window_index,
+    input  logic           [    DATA_W-1:0] window_read_data,
+    input  blh_ate_owner_t [NUM_GROUPS-1:0] cfg_ate_owner,
 
     // Hold-off of the register ports
     output logic              snap_busy,
@@ -37,8 +39,15 @@ module blh_snapshot
     output blh_table_rsp_t access_fabric_table_rsp
 );
 
-  localparam int unsigned CFG_PADDED_W = RUN_CFG_WORDS * DATA_W;
   localparam int unsigned MAX_GROUP_COUNT = 4;
+  localparam int unsigned LAST_WINDOW_WORD = WIN_WORDS - 1;
+  localparam int unsigned TAIL_SHIFT = DATA_W - RUN_CARRY_W;
+  localparam logic [RUN_CFG_IDX_W-1:0] CARRY_WORD_INDEX = RUN_CFG_IDX_W'(RUN_CFG_WORDS - 1);
+
+  if (RUN_CARRY_W == 0 || RUN_CFG_WORDS != RUN_HEADER_WORDS + MASK_WORDS + WEIGHT_WORDS + 1)
+  begin : g_layout_check
+    $error("blh_snapshot: run words do not end in a partial word");
+  end
 
   typedef enum logic [2:0] {
     SNAP_IDLE,
@@ -51,16 +60,24 @@ module blh_snapshot
 
   snap_state_e state_q;
   logic [PART_W-1:0] partition_q;
+  logic [RUN_HEADER_W-1:0] header_q;
   blh_run_cfg_t cfg_q;
+  logic intervals_known_q;
   logic [DATA_W-1:0] expected_q;
   logic [ATE_BASE_W-1:0] ate_base_q;
-  logic [CFG_PADDED_W-1:0] cfg_padded;
+  logic [RUN_CARRY_W-1:0] carry_q;
   logic [INTERVAL_W-1:0] read_entry_q;
   logic reads_done_q;
-  logic [RUN_CFG_IDX_W-1:0] word_index_q;
+  logic [WIN_IDX_W-1:0] word_index_q;
   logic words_done_q;
+  logic word_valid_q1;
+  logic [WIN_IDX_W-1:0] word_index_q1;
+  logic tail_done_q;
+  logic [RUN_CFG_IDX_W-1:0] trailer_index_q;
+  logic trailer_active_q;
   logic read_issue;
   logic word_issue;
+  blh_snap_word_t snap_word_d;
   logic copy_valid_q1;
   logic [INTERVAL_W-1:0] copy_entry_q1;
   logic copy_valid_q2;
@@ -84,13 +101,14 @@ module blh_snapshot
   logic [INTERVAL_W-1:0] prefetch_entry_q1;
   blh_table_rsp_t table_rsp_q;
 
-  assign access_sched_snap_ready = (state_q == SNAP_IDLE);
+  assign access_sched_snap_ready = (state_q == SNAP_IDLE) && window_port_idle;
   assign snap_busy = (state_q != SNAP_IDLE);
   assign snap_partition = partition_q;
 
-  // Issue shadow reads and run words while copying
-  assign read_issue = (state_q == SNAP_COPY) && !reads_done_q;
-  assign word_issue = (state_q == SNAP_COPY) && !words_done_q;
+  // Issue shadow reads once the interval count is known, and window reads
+  // one word a cycle. The window port takes nothing new from the freeze on.
+  assign read_issue = (state_q == SNAP_COPY) && intervals_known_q && !reads_done_q;
+  assign word_issue = (state_q == SNAP_COPY) && !words_done_q && !guard_freeze;
 
   // Sequence the snapshot
   always_ff @(posedge clk or negedge rst_n) begin
@@ -104,7 +122,7 @@ module blh_snapshot
     end else begin
       case (state_q)
         SNAP_IDLE: begin
-          if (sched_access_snap_req.valid) begin
+          if (sched_access_snap_req.valid && access_sched_snap_ready) begin
             partition_q <= sched_access_snap_req.partition;
             state_q <= SNAP_CAPTURE;
           end
@@ -123,14 +141,15 @@ module blh_snapshot
           end
           if (word_issue) begin
             word_index_q <= word_index_q + 1'b1;
-            words_done_q <= (word_index_q == RUN_CFG_IDX_W'(RUN_CFG_WORDS - 1));
+            words_done_q <= (word_index_q == WIN_IDX_W'(LAST_WINDOW_WORD));
           end
           if (reads_done_q && words_done_q) begin
             state_q <= SNAP_DRAIN;
           end
         end
         SNAP_DRAIN: begin
-          if (!copy_valid_q1 && !copy_valid_q2 && !crc_busy) begin
+          if (!copy_valid_q1 && !copy_valid_q2 && !crc_busy && !word_valid_q1 && !tail_done_q &&
+              !trailer_active_q) begin
             state_q <= SNAP_CHECK;
           end
         end
@@ -144,27 +163,108 @@ module blh_snapshot
     end
   end
 
-  // Capture the partition's configuration once, behind the hold-off
-  always_ff @(posedge clk) begin
-    if (state_q == SNAP_CAPTURE) begin
-      cfg_q <= cfg_run[partition_q];
-      expected_q <= cfg_expected_crc[partition_q];
-      ate_base_q <= cfg_ate_base[partition_q];
+  // Window words arrive a cycle after their read
+  assign window_enable = word_issue;
+  assign window_index  = word_index_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_valid_q1 <= 1'b0;
+      word_index_q1 <= '0;
+    end else begin
+      word_valid_q1 <= word_issue;
+      if (word_issue) begin
+        word_index_q1 <= word_index_q;
+      end
     end
   end
 
-  assign cfg_padded = CFG_PADDED_W'(cfg_q);
+  // Keep the run fields and the expected CRC. The interval count is known
+  // once the first word has arrived.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intervals_known_q <= 1'b0;
+    end else if (state_q == SNAP_CAPTURE) begin
+      intervals_known_q <= 1'b0;
+    end else if (word_valid_q1 && word_index_q1 == WIN_IDX_W'(WIN_RUN_CTRL)) begin
+      intervals_known_q <= 1'b1;
+    end
+  end
 
-  // Run words, one per cycle
+  always_ff @(posedge clk) begin
+    if (word_valid_q1 && int'(word_index_q1) < WIN_EXPECTED_CRC) begin
+      header_q <= run_header_update(header_q, word_index_q1, window_read_data);
+    end
+    if (word_valid_q1 && word_index_q1 == WIN_IDX_W'(WIN_ATE)) begin
+      ate_base_q <= window_read_data[ATE_BASE_W-1:0];
+    end
+    if (word_valid_q1 && word_index_q1 == WIN_IDX_W'(WIN_EXPECTED_CRC)) begin
+      expected_q <= window_read_data;
+    end
+  end
+
+  assign cfg_q = blh_run_cfg_t'(RUN_CFG_W'(header_q));
+
+  // Carry the bits that spill into the next run word
+  always_ff @(posedge clk) begin
+    if (word_valid_q1 && word_index_q1 == WIN_IDX_W'(WIN_EXPECTED_CRC)) begin
+      carry_q <= header_q[RUN_HEADER_W-1-:RUN_CARRY_W];
+    end else if (word_valid_q1 && int'(word_index_q1) >= WIN_CHAIN_MASK) begin
+      carry_q <= window_read_data[DATA_W-1-:RUN_CARRY_W];
+    end
+  end
+
+  // After the last window word send the carried bits, then the run words
+  // of the fields that the expected CRC's slot had no room for
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_done_q <= 1'b0;
+      trailer_active_q <= 1'b0;
+      trailer_index_q <= '0;
+    end else begin
+      tail_done_q <= word_valid_q1 && word_index_q1 == WIN_IDX_W'(LAST_WINDOW_WORD);
+      if (tail_done_q) begin
+        trailer_active_q <= (RUN_HEADER_WORDS > 1);
+        trailer_index_q  <= RUN_CFG_IDX_W'(1);
+      end else if (trailer_active_q) begin
+        trailer_active_q <= (int'(trailer_index_q) + 1 < RUN_HEADER_WORDS);
+        trailer_index_q  <= trailer_index_q + 1'b1;
+      end
+    end
+  end
+
+  // Run words, one per cycle in any order, as the slice writes each by its index
+  always_comb begin
+    snap_word_d = '0;
+    snap_word_d.partition = partition_q;
+    if (word_valid_q1 && word_index_q1 == WIN_IDX_W'(WIN_EXPECTED_CRC)) begin
+      snap_word_d.valid = 1'b1;
+      snap_word_d.index = '0;
+      snap_word_d.data  = header_q[DATA_W-1:0];
+    end else if (word_valid_q1 && int'(word_index_q1) >= WIN_CHAIN_MASK) begin
+      snap_word_d.valid = 1'b1;
+      snap_word_d.index = RUN_CFG_IDX_W'(int'(word_index_q1) - WIN_CHAIN_MASK + RUN_HEADER_WORDS);
+      snap_word_d.data  = {window_read_data[TAIL_SHIFT-1:0], carry_q};
+    end else if (tail_done_q) begin
+      snap_word_d.valid = 1'b1;
+      snap_word_d.index = CARRY_WORD_INDEX;
+      snap_word_d.data  = DATA_W'(carry_q);
+    end else if (trailer_active_q) begin
+      snap_word_d.valid = 1'b1;
+      snap_word_d.index = trailer_index_q;
+      snap_word_d.data  = header_q[DATA_W*trailer_index_q+:DATA_W];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snap_word_q <= '0;
     end else begin
-      snap_word_q.valid <= word_issue;
-      if (word_issue) begin
-        snap_word_q.partition <= partition_q;
-        snap_word_q.index <= word_index_q;
-        snap_word_q.data <= cfg_padded[DATA_W*word_index_q+:DATA_W];
+      snap_word_q.valid <= snap_word_d.valid;
+      if (snap_word_d.valid) begin
+        snap_word_q.partition <= snap_word_d.partition;
+        snap_word_q.index <= snap_word_d.index;
+        snap_word_q.data <= snap_word_d.data;
       end
     end
   end

@@ -24,13 +24,10 @@ module blh_access_chk
 
     // Snapshot
     input logic                                             snap_busy,
-    input logic             [                   PART_W-1:0] snap_partition,
-    input logic             [                         15:8] apb_addr,
-    input logic             [                         15:8] tap_addr,
+    input logic             [                        15:12] apb_addr,
+    input logic             [                        15:12] tap_addr,
     input logic                                             tap_grant,
     input logic                                             shadow_write,
-    input blh_run_cfg_t                                     snap_cfg_view,
-    input logic             [                   DATA_W-1:0] snap_crc_view,
     input blh_snap_req_t                                    sched_access_snap_req,
     input logic                                             snap_idle,
     input blh_snap_req_t                                    snap_req_port,
@@ -50,6 +47,19 @@ module blh_access_chk
     input logic             [             TABLE_ADDR_W-1:0] active_addr,
     input blh_table_entry_t                                 active_write_data,
     input logic             [                   PART_W-1:0] snap_word_partition,
+
+    // Window RAM port
+    input logic                                     rf_window_enable,
+    input logic                                     snap_window_enable,
+    input logic                                     window_enable,
+    input logic                                     window_write,
+    input logic [blh_access_pkg::WINDOW_ADDR_W-1:0] window_addr,
+    input logic [                       DATA_W-1:0] window_write_data,
+    input logic [                       DATA_W-1:0] window_read_data,
+    input logic                                     apb_uses_window,
+    input logic                                     tap_uses_window,
+    input logic                                     rmw_pending,
+    input logic                                     window_port_idle,
 
     // TAP handshake
     input logic                   tck,
@@ -79,6 +89,16 @@ module blh_access_chk
   logic tap_reset_view;
   logic apb_window_hit;
   logic tap_window_hit;
+  logic apb_merge;
+  logic [DATA_W-1:0] apb_strobe_mask;
+  logic merge_q;
+  logic [DATA_W-1:0] merge_mask_q;
+  logic [DATA_W-1:0] merge_data_q;
+  logic [blh_access_pkg::WINDOW_ADDR_W-1:0] merge_addr_q;
+  logic [DATA_W-1:0] window_copy_q[blh_access_pkg::WINDOW_DEPTH];
+  logic [blh_access_pkg::WINDOW_DEPTH-1:0] window_written_q;
+  logic window_read_q;
+  logic [DATA_W-1:0] window_expected_q;
   logic req_taken_q;
   logic req_granted_q;
   logic snap_owner_valid_q;
@@ -99,10 +119,8 @@ module blh_access_chk
   assign reset_active = !rst_n;
   assign tck_reset_active = !tck_rst_n;
 
-  assign apb_window_hit = apb_addr[15] ||
-      (apb_addr[15:12] == WINDOW_SPACE && apb_addr[11:8] == 4'(snap_partition));
-  assign tap_window_hit = tap_addr[15] ||
-      (tap_addr[15:12] == WINDOW_SPACE && tap_addr[11:8] == 4'(snap_partition));
+  assign apb_window_hit = apb_addr[15] || apb_addr[15:12] == WINDOW_SPACE;
+  assign tap_window_hit = tap_addr[15] || tap_addr[15:12] == WINDOW_SPACE;
 
   // APB data and error only with PREADY
   apb_data_only_with_ready :
@@ -173,14 +191,111 @@ module blh_access_chk
   snapshot_no_shadow_write :
   assert property (@(posedge clk) disable iff (reset_active) snap_busy |-> !shadow_write);
 
-  snapshot_config_stable :
-  assert property (@(posedge clk) disable iff (reset_active) snap_busy && $past(
+  snapshot_window_port_own :
+  assert property (@(posedge clk) disable iff (reset_active) snap_busy |-> !rf_window_enable);
+
+  // One user of the window port per cycle, the merge ahead of both masters
+  window_port_one_user :
+  assert property (@(posedge clk) disable iff (reset_active)
+      !(rf_window_enable && snap_window_enable));
+
+  window_merge_holds_port :
+  assert property (@(posedge clk) disable iff (reset_active)
+      rmw_pending |-> window_enable && window_write && !snap_busy &&
+      !(apb_grant && apb_uses_window) && !(tap_grant && tap_uses_window));
+
+  window_masters_one_at_a_time :
+  assert property (@(posedge clk) disable iff (reset_active)
+      !(apb_grant && apb_uses_window && tap_grant && tap_uses_window));
+
+  // A partial-strobe window write reads the word, then writes the merge
+  assign apb_merge = apb_grant && apb_req.write && apb_uses_window && apb_req.strb != '1 &&
+      window_enable && !window_write;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < DATA_W / 8; lane++) begin
+      apb_strobe_mask[8*lane+:8] = {8{apb_req.strb[lane]}};
+    end
+  end
+
+  window_merge_follows_read :
+  assert property (@(posedge clk) disable iff (reset_active) apb_merge |=> rmw_pending);
+
+  window_merge_only_after_read :
+  assert property (@(posedge clk) disable iff (reset_active) rmw_pending |-> $past(apb_merge));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_q <= 1'b0;
+    end else begin
+      merge_q <= apb_merge;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (apb_merge) begin
+      merge_mask_q <= apb_strobe_mask;
+      merge_data_q <= apb_req.wdata;
+      merge_addr_q <= window_addr;
+    end
+  end
+
+  window_merge_data :
+  assert property (@(posedge clk) disable iff (reset_active)
+      merge_q |-> window_addr == merge_addr_q && window_write_data ==
+      (((window_read_data & ~merge_mask_q) | (merge_data_q & merge_mask_q)) &
+       blh_access_pkg::WINDOW_MASKS[merge_addr_q[blh_access_pkg::WIN_IDX_W-1:0]]));
+
+  // Mirror the window RAM. A word not written since the last reset reads
+  // its reset value, whatever the RAM holds.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_written_q <= '0;
+    end else if (window_enable && window_write) begin
+      window_written_q[window_addr] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (window_enable && window_write) begin
+      window_copy_q[window_addr] <= window_write_data;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_read_q <= 1'b0;
+    end else begin
+      window_read_q <= window_enable && !window_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (window_enable && !window_write) begin
+      window_expected_q <= window_written_q[window_addr] ? window_copy_q[window_addr] :
+          blh_access_pkg::WINDOW_RESETS[window_addr[blh_access_pkg::WIN_IDX_W-1:0]];
+    end
+  end
+
+  window_read_returns_last_write :
+  assert property (@(posedge clk) disable iff (reset_active)
+      window_read_q |-> window_read_data == window_expected_q);
+
+  // No new window access from the freeze on, so no write meets the reset
+  window_idle_in_freeze :
+  assert property (@(posedge clk) disable iff (power_on_active) guard_freeze && $past(
+      guard_freeze
+  ) |-> !window_enable);
+
+  // A snapshot starts only on an idle port, and a waiting access goes first
+  snapshot_starts_on_idle_port :
+  assert property (@(posedge clk) disable iff (reset_active)
+      snap_idle && sched_access_snap_req.valid |-> window_port_idle);
+
+  snapshot_lets_waiting_apb_in :
+  assert property (@(posedge clk) disable iff (reset_active) $fell(
       snap_busy
-  ) |-> $stable(
-      snap_cfg_view
-  ) && $stable(
-      snap_crc_view
-  ));
+  ) && apb_req.valid && !guard_freeze |-> apb_grant);
 
   // Snapshot stream order
   snapshot_response_after_words :
@@ -427,6 +542,13 @@ module blh_access_chk
   same_cycle_writes :
   cover property (@(posedge clk) disable iff (reset_active) apb_grant && tap_grant);
 
+  tap_waits_on_merge :
+  cover property (@(posedge clk) disable iff (reset_active)
+      rmw_pending && bridge_req_clk && tap_uses_window);
+
+  window_merge_in_freeze :
+  cover property (@(posedge clk) disable iff (reset_active) rmw_pending && guard_freeze);
+
 endmodule
 
 bind blh_access blh_access_chk access_chk (
@@ -446,13 +568,10 @@ bind blh_access blh_access_chk access_chk (
     .apb_grant                (apb_grant),
     .apb_req                  (apb_req),
     .snap_busy                (snap_busy),
-    .snap_partition           (snap_partition),
-    .apb_addr                 (apb_req.addr[15:8]),
-    .tap_addr                 (tap_req.addr[15:8]),
+    .apb_addr                 (apb_req.addr[15:12]),
+    .tap_addr                 (tap_req.addr[15:12]),
     .tap_grant                (tap_grant),
     .shadow_write             (rf_table_enable && rf_table_write),
-    .snap_cfg_view            (cfg_run[snap_partition]),
-    .snap_crc_view            (cfg_expected_crc[snap_partition]),
     .sched_access_snap_req    (sched_access_snap_req_q),
     .snap_idle                (snap_ready),
     .snap_req_port            (sched_access_snap_req),
@@ -472,6 +591,17 @@ bind blh_access blh_access_chk access_chk (
     .active_addr              (u_snapshot.active_addr),
     .active_write_data        (u_snapshot.copy_data_q2),
     .snap_word_partition      (access_fabric_snap_word.partition),
+    .rf_window_enable         (rf_window_enable),
+    .snap_window_enable       (snap_window_enable),
+    .window_enable            (u_window_ram.ram_enable),
+    .window_write             (u_window_ram.ram_write),
+    .window_addr              ({u_window_ram.ram_partition, u_window_ram.ram_index}),
+    .window_write_data        (rf_window_write_data),
+    .window_read_data         (window_read_data),
+    .apb_uses_window          (u_regfile.apb_uses_window),
+    .tap_uses_window          (u_regfile.tap_uses_window),
+    .rmw_pending              (u_regfile.rmw_q),
+    .window_port_idle         (window_port_idle),
     .tck                      (tck),
     .tck_rst_n                (tck_rst_n),
     .tdo_en                   (tdo_en),

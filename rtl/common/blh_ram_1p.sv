@@ -66,6 +66,29 @@ module blh_ram_1p #(
           .clk    (clk),
           .ce_in  (enable)
       );
+    end else if (DEPTH == 512 && WIDTH <= 32) begin : g_2x256x32
+      logic [1:0][31:0] bank_read_data;
+      logic bank_q;
+
+      // Two banks on the top address bit
+      for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+        fakeram7_256x32 u_ram (
+            .rd_out (bank_read_data[bank]),
+            .addr_in(addr[7:0]),
+            .we_in  (write_en),
+            .wd_in  (macro_write_data[31:0]),
+            .clk    (clk),
+            .ce_in  (enable && (addr[8] == 1'(bank)))
+        );
+      end
+
+      always_ff @(posedge clk) begin
+        if (enable && !write_en) begin
+          bank_q <= addr[8];
+        end
+      end
+
+      assign macro_read_data = MACRO_WIDTH'(bank_read_data[bank_q]);
     end else begin : g_no_macro
       $error("blh_ram_1p: no ASAP7 macro for %0d x %0d bits", DEPTH, WIDTH);
     end

@@ -17,6 +17,9 @@ package access_tb_pkg;
   // flop puts one more cycle between the freeze and the core reset than the
   // lead counted at the slice flops.
   localparam int FREEZE_TO_RESET = RESET_FREEZE_LEAD + 1;
+
+  // Latest access cycle of a read's PREADY while a snapshot holds it off
+  localparam int HELD_READ_CYCLES = (NUM_PARTITIONS > 4) ? 29 : 28;
   localparam int RESET_TO_THAW = RESET_FREEZE_TRAIL;
 
   typedef bit [15:0] addr_t;
@@ -780,6 +783,7 @@ package access_tb_pkg;
     int table_requests_open;
     int same_cycle_grants;
     longint last_tap_grant_cycle;
+    longint last_apb_grant_cycle;
 
     function new(virtual access_if vif, int unsigned seed);
       this.vif = vif;
@@ -806,6 +810,7 @@ package access_tb_pkg;
         @(posedge vif.clk);
         if (vif.probe_apb_grant && vif.probe_tap_grant) same_cycle_grants++;
         if (vif.probe_tap_grant) last_tap_grant_cycle = cycle;
+        if (vif.probe_apb_grant) last_apb_grant_cycle = cycle;
         cycle++;
 
         // Match every table reply to an accepted request, and drop what a reset cleared
@@ -1344,7 +1349,8 @@ package access_tb_pkg;
       if (expect_same_cycle) begin
         check(same_cycle_grants == grants_before + 1, "APB and TAP granted in one cycle");
       end else begin
-        check(same_cycle_grants == grants_before, "two commits are granted one after the other");
+        check(same_cycle_grants == grants_before,
+              "two writes to one RAM port are granted one after the other");
       end
     endtask
 
@@ -1372,13 +1378,42 @@ package access_tb_pkg;
         apb_read_checked(A_UPDATE_MASK, "same cycle: TAP value remains");
       end
 
-      // Same configuration word
+      // Same window word, full and partial APB strobes, then two different words
       same_cycle_write(a_window(0, W_TIMING), 32'h5A, 4'hF, a_window(0, W_TIMING), 32'hA5,
-                       apb_error, tap_error);
+                       apb_error, tap_error, 0);
       void'(model.write(MASTER_APB, a_window(0, W_TIMING), 32'h5A, 4'hF));
       void'(model.write(MASTER_TAP, a_window(0, W_TIMING), 32'hA5, 4'hF));
       check(!apb_error && !tap_error, "same cycle: TIMING accepted from both");
       apb_read_checked(a_window(0, W_TIMING), "same cycle: TIMING holds the TAP value");
+      for (int round = 0; round < 4; round++) begin
+        apb_data = $urandom;
+        tap_data = $urandom;
+        same_cycle_write(a_window(0, W_CHAIN_MASK), apb_data, 4'(1 << round),
+                         a_window(0, W_CHAIN_MASK), tap_data, apb_error, tap_error, 0);
+        void'(model.write(MASTER_APB, a_window(0, W_CHAIN_MASK), apb_data, 4'(1 << round)));
+        void'(model.write(MASTER_TAP, a_window(0, W_CHAIN_MASK), tap_data, 4'hF));
+        check(!apb_error && !tap_error, "same cycle: partial-strobe mask word accepted");
+        apb_read_checked(a_window(0, W_CHAIN_MASK), "same cycle: mask word holds the TAP value");
+      end
+      apb_data = $urandom;
+      tap_data = $urandom;
+      same_cycle_write(a_window(NUM_PARTITIONS - 1, W_CHAIN_MASK), apb_data, 4'b0110,
+                       a_window(0, W_WEIGHT), tap_data, apb_error, tap_error, 0);
+      void'(model.write(MASTER_APB, a_window(NUM_PARTITIONS - 1, W_CHAIN_MASK), apb_data,
+                        4'b0110));
+      void'(model.write(MASTER_TAP, a_window(0, W_WEIGHT), tap_data, 4'hF));
+      apb_read_checked(a_window(NUM_PARTITIONS - 1, W_CHAIN_MASK), "same cycle: merged word");
+      apb_read_checked(a_window(0, W_WEIGHT), "same cycle: other word");
+
+      // A window write beside a global write lands in the same cycle
+      apb_data = $urandom;
+      tap_data = $urandom & part_mask;
+      same_cycle_write(a_window(0, W_STAGGER), apb_data, 4'b1001, A_UPDATE_MASK, tap_data,
+                       apb_error, tap_error);
+      void'(model.write(MASTER_APB, a_window(0, W_STAGGER), apb_data, 4'b1001));
+      void'(model.write(MASTER_TAP, A_UPDATE_MASK, tap_data, 4'hF));
+      apb_read_checked(a_window(0, W_STAGGER), "same cycle: merged word beside a global");
+      apb_read_checked(A_UPDATE_MASK, "same cycle: global beside a merged word");
 
       // Commands from both take effect in the one pulse
       apb_data = $urandom & part_mask;
@@ -1728,10 +1763,133 @@ package access_tb_pkg;
       check(apb.last_waits == 1, "global write during snapshot keeps its wait");
       if (NUM_PARTITIONS > 1) begin
         apb_read_checked(a_window(1, W_RUN_CTRL), "atomic others");
-        check(apb.last_waits == 2, "other window read during snapshot keeps its waits");
+        check(apb.last_waits > 2 && apb.last_waits < HELD_READ_CYCLES, $sformatf(
+              "other window read during snapshot waits %0d cycles", apb.last_waits));
       end
       snapshot_wait(1);
       check(seen_rsp.size() == 1 && seen_rsp[0].status == expected, "atomic others: status");
+    endtask
+
+    // Window accesses against snapshots, and window reset values after both resets
+    task automatic test_window_port();
+      bit [15:0] list[$];
+      bit [15:0] window_words[$];
+      bit [31:0] words[$];
+      bit [31:0] data;
+      bit [31:0] expected_data;
+      bit [3:0] strb;
+      blh_snap_status_e expected;
+      blh_snap_status_e status;
+      longint accept_cycle;
+      bit error;
+      bit known;
+      int partition;
+      int longest_read;
+      int longest_write;
+      bit tdo;
+      $display("[access] window accesses held by a snapshot");
+      longest_read = 0;
+      longest_write = 0;
+      for (int offset = 0; offset < 12; offset++) begin
+        partition = offset % NUM_PARTITIONS;
+        data = $urandom;
+        program_partition(partition, 16, "held access");
+        seen_rsp.delete();
+        seen_rsp_cycle.delete();
+        seen_words.delete();
+        seen_word_cycle.delete();
+        model.snapshot(partition, crc, words, expected);
+        fork
+          snapshot_request(partition, accept_cycle);
+          begin
+            repeat (offset % 6) @(negedge vif.clk);
+            if (offset < 6) begin
+              apb.read(a_window((partition + offset) % NUM_PARTITIONS, W_TIMING), data, error, 1);
+              void'(model.read(a_window((partition + offset) % NUM_PARTITIONS, W_TIMING),
+                               expected_data, known));
+              check(data == expected_data && !error, $sformatf(
+                    "held read %0d: %h expected %h", offset, data, expected_data));
+              if (apb.last_waits + 1 > longest_read) longest_read = apb.last_waits + 1;
+            end else begin
+              apb.write(a_window(partition, W_CHAIN_MASK + 4), ~data, 4'b1100, error, 1);
+              check(!error, "held write accepted");
+              if (apb.last_waits + 1 > longest_write) longest_write = apb.last_waits + 1;
+            end
+          end
+        join
+
+        // A write taken before the snapshot started is in its copy
+        if (offset >= 6 && last_apb_grant_cycle < accept_cycle) begin
+          void'(model.write(MASTER_APB, a_window(partition, W_CHAIN_MASK + 4), ~data, 4'b1100));
+          model.snapshot(partition, crc, words, expected);
+        end
+        snapshot_wait(1);
+        check(seen_rsp.size() == 1 && seen_rsp[0].status == expected, $sformatf(
+              "held access %0d: snapshot status", offset));
+        foreach (seen_words[index]) begin
+          if (index < words.size()) begin
+            check(seen_words[index].data == words[index], $sformatf(
+                  "held access %0d: run word %0d", offset, index));
+          end
+        end
+        if (offset >= 6) begin
+          if (last_apb_grant_cycle > accept_cycle) begin
+            void'(model.write(MASTER_APB, a_window(partition, W_CHAIN_MASK + 4), ~data, 4'b1100));
+          end
+          apb_read_checked(a_window(partition, W_CHAIN_MASK + 4), "held write read back");
+        end
+      end
+      $display("[access] longest held read has PREADY in access cycle %0d, write %0d",
+               longest_read, longest_write);
+      check(longest_read > 3 && longest_read <= HELD_READ_CYCLES, $sformatf(
+            "held read: PREADY in access cycle %0d, at most %0d", longest_read,
+            HELD_READ_CYCLES));
+      check(longest_write > 2 && longest_write <= HELD_READ_CYCLES - 1, $sformatf(
+            "held write: PREADY in access cycle %0d, at most %0d", longest_write,
+            HELD_READ_CYCLES - 1));
+
+      // Every stored window word, written with random strobes, then each reset
+      address_list(list, 0);
+      foreach (list[index]) begin
+        if (list[index] >= 16'h1000 && list[index] < 16'h2000 && model.kind.exists(list[index]) &&
+            (list[index] & 16'h00FF) != 16'h20 && (list[index] & 16'h00FF) != 16'h24) begin
+          window_words.push_back(list[index]);
+        end
+      end
+      for (int step = 0; step < 2; step++) begin
+        $display("[access] window words after %s", step == 0 ? "rst_n" : "por_n");
+        foreach (window_words[index]) begin
+          data = $urandom;
+          strb = ($urandom_range(1, 0) == 1) ? 4'hF : 4'($urandom);
+          apb.write(window_words[index], data, strb, error);
+          void'(model.write(MASTER_APB, window_words[index], data, strb));
+        end
+        foreach (window_words[index]) begin
+          apb_read_checked(window_words[index], "window word before the reset");
+        end
+        if (step == 0) begin
+          warm_reset(3);
+        end else begin
+          vif.guard_freeze = 1;
+          vif.por_n = 0;
+          vif.rst_n = 0;
+          model.warm_reset();
+          repeat (5) @(negedge vif.clk);
+          vif.por_n = 1;
+          vif.rst_n = 1;
+          repeat (RESET_TO_THAW) @(negedge vif.clk);
+          vif.guard_freeze = 0;
+
+          // Leave Test-Logic-Reset for the TAP tests that follow
+          tap.clock(0, 0, tdo);
+        end
+        foreach (window_words[index]) begin
+          apb_read_checked(window_words[index], "window word after the reset", index == 0);
+          check(index > 0 || apb.last_waits == 2, "first read after the reset keeps its waits");
+        end
+        partition = $urandom_range(NUM_PARTITIONS - 1, 0);
+        snapshot_checked(partition, "snapshot of reset values", status);
+      end
     endtask
 
     // Prefetch reads interleaved with snapshots
@@ -2207,14 +2365,15 @@ package access_tb_pkg;
     // a reset driven on that edge is already seen.
     task automatic apb_across_warm_reset(bit write, bit [15:0] addr, bit [31:0] data, int offset,
                                          output int phase, output bit frozen,
-                                         output bit [31:0] rdata, output bit error);
+                                         output bit [31:0] rdata, output bit error,
+                                         input bit [3:0] strb = 4'hF);
       bit setup_driven;
       int reset_phase;
       setup_driven = 0;
       reset_phase = 0;
       fork
         begin
-          apb.idle_then_setup(write, addr, data, 4'hF, 1);
+          apb.idle_then_setup(write, addr, data, strb, 1);
           setup_driven = 1;
           @(negedge vif.clk);
           #(100ps);
@@ -2273,7 +2432,7 @@ package access_tb_pkg;
       in_freeze = 0;
       partition = 0;
       for (int offset = 0; offset < offsets; offset++) begin
-        for (int kind = 0; kind < 3; kind++) begin
+        for (int kind = 0; kind < 4; kind++) begin
           clear_seen();
 
           // Stage the entry, or give the read a value the reset changes
@@ -2290,6 +2449,8 @@ package access_tb_pkg;
               end
             end
             2: apb_write_checked(A_BUDGET, 32'h0000_1357, 4'hF, "APB sweep setup");
+            3: apb_write_checked(a_window(partition, W_CHAIN_MASK), old_entry[31:0], 4'hF,
+                                 "APB sweep setup");
             default: ;
           endcase
 
@@ -2298,6 +2459,9 @@ package access_tb_pkg;
             0: apb_across_warm_reset(1, a_table(partition, entry, 4), new_entry[128+:32], offset,
                                      phase, frozen, rdata, error);
             1: apb_across_warm_reset(1, A_CMD_START, command, offset, phase, frozen, rdata, error);
+            3:
+            apb_across_warm_reset(1, a_window(partition, W_CHAIN_MASK), new_entry[31:0], offset,
+                                  phase, frozen, rdata, error, 4'b0101);
             default: apb_across_warm_reset(0, A_BUDGET, 0, offset, phase, frozen, rdata, error);
           endcase
           check(phase != 1, $sformatf("APB sweep offset %0d kind %0d: PREADY in the core reset",
@@ -2315,6 +2479,9 @@ package access_tb_pkg;
             0: expected_error = model.write(MASTER_APB, a_table(partition, entry, 4),
                                             new_entry[128+:32], 4'hF);
             1: expected_error = model.write(MASTER_APB, A_CMD_START, command, 4'hF);
+            3:
+            expected_error = model.write(MASTER_APB, a_window(partition, W_CHAIN_MASK),
+                                         new_entry[31:0], 4'b0101);
             default: begin
               expected_error = model.read(A_BUDGET, expected_data, known);
               check(rdata == expected_data, $sformatf(
@@ -2336,6 +2503,7 @@ package access_tb_pkg;
             end
           end
           apb_read_checked(A_BUDGET, "APB sweep budget");
+          apb_read_checked(a_window(partition, W_CHAIN_MASK), "APB sweep window word");
         end
       end
       $display("[access] %0d swept transfers done before the reset (%0d in the freeze), %0d after",
@@ -2531,6 +2699,7 @@ package access_tb_pkg;
       test_snapshot_crc();
       test_config_errors();
       test_snapshot_atomic();
+      test_window_port();
       test_snapshot_tap();
       test_se_depth();
       test_prefetch_interleave();
