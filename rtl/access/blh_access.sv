@@ -81,7 +81,9 @@ module blh_access
   logic rf_window_write;
   logic [PART_W-1:0] rf_window_partition;
   logic [WIN_IDX_W-1:0] rf_window_index;
+  logic [DATA_W-1:0] rf_window_strobe_mask;
   logic [DATA_W-1:0] rf_window_write_data;
+  logic window_merge_busy;
   logic snap_window_enable;
   logic [WIN_IDX_W-1:0] snap_window_index;
   logic [DATA_W-1:0] window_read_data;
@@ -237,7 +239,9 @@ module blh_access
       .window_write           (rf_window_write),
       .window_partition       (rf_window_partition),
       .window_index           (rf_window_index),
+      .window_strobe_mask     (rf_window_strobe_mask),
       .window_write_data      (rf_window_write_data),
+      .window_merge_busy      (window_merge_busy),
       .window_read_data       (window_read_data),
       .access_sched_cfg       (access_sched_cfg),
       .access_sched_cmd       (access_sched_cmd),
@@ -271,17 +275,19 @@ module blh_access
 
   // Shadow windows, shared by the register file and the snapshot engine
   blh_window_ram u_window_ram (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .reg_enable    (rf_window_enable),
-      .reg_write     (rf_window_write),
-      .reg_partition (rf_window_partition),
-      .reg_index     (rf_window_index),
-      .reg_write_data(rf_window_write_data),
-      .snap_enable   (snap_window_enable),
-      .snap_partition(snap_partition),
-      .snap_index    (snap_window_index),
-      .read_data     (window_read_data)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .reg_enable     (rf_window_enable),
+      .reg_write      (rf_window_write),
+      .reg_partition  (rf_window_partition),
+      .reg_index      (rf_window_index),
+      .reg_strobe_mask(rf_window_strobe_mask),
+      .reg_write_data (rf_window_write_data),
+      .merge_busy     (window_merge_busy),
+      .snap_enable    (snap_window_enable),
+      .snap_partition (snap_partition),
+      .snap_index     (snap_window_index),
+      .read_data      (window_read_data)
   );
 
   // Snapshot engine and active table

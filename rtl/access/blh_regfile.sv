@@ -35,7 +35,9 @@ module blh_regfile
     output logic                 window_write,
     output logic [   PART_W-1:0] window_partition,
     output logic [WIN_IDX_W-1:0] window_index,
+    output logic [   DATA_W-1:0] window_strobe_mask,
     output logic [   DATA_W-1:0] window_write_data,
+    input  logic                 window_merge_busy,
     input  logic [   DATA_W-1:0] window_read_data,
 
     // Live configuration
@@ -70,13 +72,6 @@ module blh_regfile
   logic tap_uses_window;
   logic apb_ram_space;
   logic tap_ram_space;
-  logic apb_window_full;
-  logic apb_window_merge;
-  logic rmw_q;
-  logic [PART_W-1:0] rmw_partition_q;
-  logic [WIN_IDX_W-1:0] rmw_index_q;
-  logic [DATA_W-1:0] rmw_strobe_mask_q;
-  logic [DATA_W-1:0] rmw_strobed_q;
   logic [DATA_W-1:0] apb_strobe_mask;
   logic [DATA_W-1:0] apb_strobed;
   logic [DATA_W-1:0] tap_strobe_mask;
@@ -134,11 +129,13 @@ module blh_regfile
   // Hold off what the snapshot owns, and the TAP while a read-modify-write
   // holds the window port
   assign apb_hold = guard_freeze || (snap_busy && apb_ram_space);
-  assign tap_hold = guard_freeze || (snap_busy && tap_ram_space) || (rmw_q && tap_uses_window);
+  assign tap_hold = guard_freeze || (snap_busy && tap_ram_space) ||
+      (window_merge_busy && tap_uses_window);
 
   // A snapshot starts only on a free window port with no window or table
   // access waiting, so an access waits for one snapshot at most
-  assign window_port_idle = !guard_freeze && !rmw_q && !(apb_req.valid && apb_ram_space) &&
+  assign window_port_idle = !guard_freeze && !window_merge_busy &&
+      !(apb_req.valid && apb_ram_space) &&
       !(tap_req.valid && tap_ram_space);
 
   // Arbitrate the register file, APB first
@@ -298,54 +295,24 @@ module blh_regfile
     end
   end
 
-  // Window writes, a partial strobe reads the word first and writes the
-  // merged word in the next cycle
-  assign apb_window_full = apb_write_ok && apb_decode.write_dst == WRITE_WINDOW &&
-      apb_req.strb == '1;
-  assign apb_window_merge = apb_write_ok && apb_decode.write_dst == WRITE_WINDOW &&
-      apb_req.strb != '1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rmw_q <= 1'b0;
-    end else begin
-      rmw_q <= apb_window_merge;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (apb_window_merge) begin
-      rmw_partition_q   <= apb_decode.partition;
-      rmw_index_q       <= apb_decode.window_index;
-      rmw_strobe_mask_q <= apb_strobe_mask;
-      rmw_strobed_q     <= apb_strobed;
-    end
-  end
-
-  // Window port, the merge first. TAP writes carry all four strobes, so
-  // only APB needs the read-modify-write.
+  // Window port, APB first. A TAP write always carries four strobes.
   always_comb begin
     window_enable = 1'b0;
     window_write = 1'b0;
     window_partition = apb_decode.partition;
     window_index = apb_decode.window_index;
-    window_write_data = apb_strobed & WINDOW_MASKS[apb_decode.window_index];
-    if (rmw_q) begin
-      window_enable = 1'b1;
-      window_write = 1'b1;
-      window_partition = rmw_partition_q;
-      window_index = rmw_index_q;
-      window_write_data = ((window_read_data & ~rmw_strobe_mask_q) | rmw_strobed_q) &
-          WINDOW_MASKS[rmw_index_q];
-    end else if (apb_grant && apb_uses_window) begin
+    window_strobe_mask = apb_strobe_mask;
+    window_write_data = apb_strobed;
+    if (apb_grant && apb_uses_window) begin
       window_enable = !apb_req.write || apb_write_ok;
-      window_write  = apb_window_full;
+      window_write  = apb_req.write;
     end else if (tap_grant && tap_uses_window) begin
       window_enable = !tap_req.write || tap_write_ok;
       window_write = tap_req.write;
       window_partition = tap_decode.partition;
       window_index = tap_decode.window_index;
-      window_write_data = tap_strobed & WINDOW_MASKS[tap_decode.window_index];
+      window_strobe_mask = tap_strobe_mask;
+      window_write_data = tap_strobed;
     end
   end
 

@@ -842,8 +842,15 @@ package access_tb_pkg;
         if (vif.access_diag_log_pop) seen_pops++;
         if (vif.access_diag_irq_clear != 0)
           seen_irq_clear.push_back(32'(vif.access_diag_irq_clear));
+        // Keep the run words in index order, as the slice stores each by its
+        // index whatever order they arrive in
         if (vif.access_fabric_snap_word.valid) begin
-          seen_words.push_back(vif.access_fabric_snap_word);
+          int place;
+          place = seen_words.size();
+          while (place > 0 && seen_words[place-1].index > vif.access_fabric_snap_word.index) begin
+            place--;
+          end
+          seen_words.insert(place, vif.access_fabric_snap_word);
           seen_word_cycle.push_back(cycle);
         end
         if (vif.access_sched_snap_rsp.valid) begin
