@@ -40,6 +40,7 @@ ROWS_PER_FILE = {
     "rtl/slice/blh_clk_ctrl.sv": 5,
     "rtl/slice/blh_pat_seq.sv": 5,
     "rtl/access/blh_snapshot.sv": 5,
+    "rtl/access/blh_window_ram.sv": 4,
     "rtl/diag/blh_diag.sv": 5,
     "rtl/common/blh_ram_1p.sv": 1,
     "rtl/common/blh_sync.sv": 1,

@@ -28,7 +28,6 @@ module blh_top_cov
     input blh_log_status_t log_status,
     input blh_slice_status_t [NUM_PARTITIONS-1:0] slice_status,
     input blh_tb_part_pkg::blh_tb_part_knobs_t [NUM_PARTITIONS-1:0] knobs,
-    input blh_run_cfg_t cfg_run[NUM_PARTITIONS],
     input logic [NUM_PARTITIONS-1:0] scan_en
 );
 
@@ -45,6 +44,7 @@ module blh_top_cov
   logic table_write;
   logic [PART_W-1:0] table_partition;
   logic x_unmasked;
+  logic [NUM_PARTITIONS-1:0][NUM_CHAINS-1:0] run_chain_mask;
   int unsigned ate_runs;
 
   // Follow admissions and the best request class behind each
@@ -85,12 +85,17 @@ module blh_top_cov
     end
   end
 
+  // Chain masks of the runs, from the run registers of the slices
+  for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_run_mask
+    assign run_chain_mask[partition] = dut.g_slice[partition].u_slice.run_cfg.chain_mask;
+  end
+
   // Reduce the per-partition ports
   always_comb begin
     x_unmasked = 1'b0;
     ate_runs   = 0;
     for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
-      x_unmasked |= scan_en[partition] && (knobs[partition].x_chains & ~cfg_run[partition].chain_mask) != '0;
+      x_unmasked |= scan_en[partition] && (knobs[partition].x_chains & ~run_chain_mask[partition]) != '0;
       ate_runs += int'(slice_status[partition].ate_active);
     end
   end
@@ -177,7 +182,6 @@ bind blh_tb_top blh_top_cov u_top_cov (
     .log_status    (dut.diag_access_log),
     .slice_status  (dut.fabric_central_status),
     .knobs         (part_if.knobs),
-    .cfg_run       (dut.u_access.cfg_run),
     .scan_en       (part_if.scan_en)
 );
 

@@ -277,6 +277,11 @@ module blh_access_chk
     end
   end
 
+  // Read data holds until the next read, which the merge relies on
+  window_read_data_held :
+  assert property (@(posedge clk) disable iff (reset_active)
+      !$past(window_enable && !window_write) |-> $stable(window_read_data));
+
   window_read_returns_last_write :
   assert property (@(posedge clk) disable iff (reset_active)
       window_read_q |-> window_read_data == window_expected_q);

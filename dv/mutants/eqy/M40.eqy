@@ -31,7 +31,8 @@ gold-nomatch *reads_done_q
 join access_fabric_table_rsp
 join access_fabric_snap_word
 join active_read_data
-join cfg_padded
+join header_q
+join snap_word_d
 join cfg_q
 join u_active_ram.write_data
 join u_crc.data
