@@ -3,6 +3,7 @@
 module blh_access_snapshot_formal
   import blh_build_pkg::*;
   import blh_pkg::*;
+  import blh_access_pkg::*;
 (
     input logic                                   clk,
     input logic                                   por_n,
@@ -74,10 +75,12 @@ module blh_access_snapshot_formal
   blh_table_entry_t entry_value_q;
   logic [1:0] watched_read_q;
   logic [1:0] read_running_q;
-  blh_run_cfg_t cfg_seen_q;
-  logic [DATA_W-1:0] crc_seen_q;
-  logic busy_q;
+  logic [WIN_WORDS-1:0][DATA_W-1:0] row_q;
+  logic [WIN_WORDS-1:0][DATA_W-1:0] row_now;
+  logic [RUN_HEADER_W-1:0] header_expected;
   logic [CFG_PADDED_W-1:0] cfg_captured_q;
+  logic copying;
+  logic [WIN_IDX_W:0] absorbed;
   logic table_written_q;
   blh_access_pkg::blh_reg_decode_t apb_decode_expected;
 
@@ -276,6 +279,7 @@ module blh_access_snapshot_formal
         assert (access_fabric_snap_word.partition == u_access.snap_partition);
         assert (access_fabric_snap_word.data ==
                 cfg_captured_q[DATA_W*access_fabric_snap_word.index+:DATA_W]);
+        assert (int'(access_fabric_snap_word.index) < RUN_CFG_WORDS);
       end
     end
   end
@@ -340,7 +344,7 @@ module blh_access_snapshot_formal
           assert (snap_pending_q && u_access.snap_taken_q);
         end else begin
           assert (u_access.u_snapshot.state_q == 3'd2 && !u_access.u_snapshot.words_done_q);
-          assert (int'(u_access.u_snapshot.word_index_q) == (snap_tail_q ? 0 : 1));
+          assert (int'(u_access.u_snapshot.word_index_q) <= (snap_tail_q ? 0 : 1));
           assert (!snap_pending_q);
         end
       end
@@ -350,9 +354,6 @@ module blh_access_snapshot_formal
       end
       if (snap_tail_q) begin
         assert (u_access.snap_busy && (snap_req_q.partition == u_access.snap_partition));
-      end
-      if (u_access.snap_busy && !capture) begin
-        assert (u_access.u_snapshot.cfg_padded == cfg_captured_q);
       end
       if (access_fabric_snap_word.valid) begin
         assert (u_access.snap_busy && !capture);
@@ -397,27 +398,94 @@ module blh_access_snapshot_formal
     end
   end
 
-  // The configuration a snapshot copies holds still until it ends
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      busy_q <= 1'b0;
-      cfg_seen_q <= '0;
-      crc_seen_q <= '0;
-      cfg_captured_q <= '0;
-    end else begin
-      busy_q <= u_access.snap_busy;
-      cfg_seen_q <= u_access.cfg_run[u_access.snap_partition];
-      crc_seen_q <= u_access.cfg_expected_crc[u_access.snap_partition];
-      if (capture) begin
-        cfg_captured_q <= CFG_PADDED_W'(u_access.cfg_run[u_access.snap_partition]);
-      end
+  // Window words of the partition under snapshot as every read path sees them
+  always_comb begin
+    for (int unsigned index = 0; index < WIN_WORDS; index++) begin
+      row_now[index] = u_access.u_window_ram.written_q[u_access.snap_partition][index] ?
+          u_access.u_window_ram.u_ram.g_array.storage_q[{u_access.snap_partition,
+                                                          WIN_IDX_W'(index)}] :
+          WINDOW_RESETS[index];
+    end
+  end
+
+  // Run words that the window held as the snapshot started
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      row_q <= row_now;
     end
   end
 
   always_comb begin
-    if (started_q && core_rst_n && busy_q && u_access.snap_busy && !capture) begin
-      assert (u_access.cfg_run[u_access.snap_partition] == cfg_seen_q);
-      assert (u_access.cfg_expected_crc[u_access.snap_partition] == crc_seen_q);
+    header_expected = '0;
+    for (int unsigned index = 0; index < WIN_EXPECTED_CRC; index++) begin
+      header_expected = run_header_update(header_expected, WIN_IDX_W'(index), row_q[index]);
+    end
+    cfg_captured_q = CFG_PADDED_W'({row_q[WIN_WORDS-1:WIN_CHAIN_MASK], header_expected});
+  end
+
+  // Words the engine has taken in so far
+  assign copying = u_access.snap_busy && !capture;
+  assign absorbed = u_access.u_snapshot.word_valid_q1 ?
+      (WIN_IDX_W + 1)'(u_access.u_snapshot.word_index_q1) :
+      (WIN_IDX_W + 1)'(u_access.u_snapshot.word_index_q);
+
+  // The window holds still while the snapshot reads it, and the engine's
+  // kept words follow it
+  always_comb begin
+    if (started_q && core_rst_n) begin
+      if (u_access.snap_busy) begin
+        assert (!u_access.rf_window_enable);
+      end
+      if (!u_access.snap_busy) begin
+        assert (!u_access.u_snapshot.word_valid_q1 && !u_access.u_snapshot.tail_done_q);
+        assert (!u_access.u_snapshot.trailer_active_q);
+      end
+      if (capture) begin
+        assert (!u_access.u_snapshot.word_valid_q1 && !u_access.u_snapshot.tail_done_q);
+        assert (!u_access.u_snapshot.trailer_active_q);
+      end
+      if (copying) begin
+        assert (row_now == row_q);
+        assert (int'(u_access.u_snapshot.word_index_q) <= WIN_WORDS);
+        assert (u_access.u_snapshot.words_done_q ==
+                (int'(u_access.u_snapshot.word_index_q) == WIN_WORDS));
+        if (u_access.u_snapshot.state_q != 3'd2) begin
+          assert (u_access.u_snapshot.words_done_q);
+        end
+        if (u_access.u_snapshot.word_valid_q1) begin
+          assert (int'(u_access.u_snapshot.word_index_q1) + 1 ==
+                  int'(u_access.u_snapshot.word_index_q));
+          assert (u_access.window_read_data == row_q[u_access.u_snapshot.word_index_q1]);
+        end
+        for (int unsigned index = 0; index < WIN_EXPECTED_CRC; index++) begin
+          if (index < absorbed) begin
+            assert (run_header_update(u_access.u_snapshot.header_q, WIN_IDX_W'(index),
+                                      row_q[index]) == u_access.u_snapshot.header_q);
+          end
+        end
+        assert (u_access.u_snapshot.intervals_known_q == (absorbed > 0));
+        if (absorbed > WIN_ATE) begin
+          assert (u_access.u_snapshot.ate_base_q == row_q[WIN_ATE][ATE_BASE_W-1:0]);
+        end
+        if (absorbed > WIN_EXPECTED_CRC) begin
+          assert (u_access.u_snapshot.expected_q == row_q[WIN_EXPECTED_CRC]);
+        end
+        if (absorbed == WIN_EXPECTED_CRC + 1) begin
+          assert (u_access.u_snapshot.carry_q == header_expected[RUN_HEADER_W-1-:RUN_CARRY_W]);
+        end
+        if (absorbed > WIN_EXPECTED_CRC + 1) begin
+          assert (u_access.u_snapshot.carry_q == row_q[absorbed-1][DATA_W-1-:RUN_CARRY_W]);
+        end
+        if (u_access.u_snapshot.tail_done_q) begin
+          assert (int'(absorbed) == WIN_WORDS && !u_access.u_snapshot.word_valid_q1);
+          assert (!u_access.u_snapshot.trailer_active_q);
+        end
+        if (u_access.u_snapshot.trailer_active_q) begin
+          assert (int'(absorbed) == WIN_WORDS && !u_access.u_snapshot.word_valid_q1);
+          assert (int'(u_access.u_snapshot.trailer_index_q) >= 1);
+          assert (int'(u_access.u_snapshot.trailer_index_q) < RUN_HEADER_WORDS);
+        end
+      end
     end
   end
 

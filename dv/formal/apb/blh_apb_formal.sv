@@ -276,6 +276,27 @@ module blh_apb_formal
     end
   end
 
+  // The window port takes nothing new from the freeze on. A merge is the
+  // second cycle of an APB write taken before the freeze, and it completes
+  // with that write's PREADY, before the internal reset.
+  always_comb begin
+    if (started_q && core_rst_n) begin
+      if (u_access.guard_freeze_q && frozen_q) begin
+        assert (!u_access.u_window_ram.ram_enable);
+      end
+      if (u_access.u_apb.write_done_q) begin
+        assert (!frozen_q);
+      end
+      if (u_access.u_window_ram.merge_q) begin
+        assert (u_access.u_apb.write_done_q && u_access.u_apb.strb_q != '1);
+        assert (in_transfer_q && landed_q && PSEL && PENABLE);
+      end
+    end
+    if (started_q && !core_rst_n) begin
+      assert (!u_access.u_window_ram.ram_enable);
+    end
+  end
+
   // See a write complete in the first cycle after the guard thaws, and a
   // transfer held off by a snapshot
   always_ff @(posedge clk or negedge por_n) begin
@@ -297,6 +318,7 @@ module blh_apb_formal
       cover (fresh_q && PREADY);
       cover (u_access.snap_busy && PSEL && PENABLE && !PREADY && PADDR[15]);
       cover (PREADY && PSLVERR && PWRITE);
+      cover (u_access.u_window_ram.merge_q && u_access.guard_freeze_q);
     end
   end
 
