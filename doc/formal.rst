@@ -81,7 +81,8 @@ Results
 Every task passed in the last full run of ``make formal FORMAL_JOBS=2``,
 which took 195 s of wall time while other jobs loaded the machine. The
 ``pat_drain`` harness was run alone with ``make formal FORMAL_HARNESS=pat_drain
-FORMAL_JOBS=2``.
+FORMAL_JOBS=2``, and the ``access_snapshot`` and ``apb`` harnesses were run
+again after the windows moved into the shadow window RAM, one task at a time.
 
 ================ =========== ===== ====== ========
 Harness          Task        Depth Result Time
@@ -90,10 +91,10 @@ abort_bound      prove       -     PASS   8 s
 abort_bound      cover       40    PASS   3 s
 abort_slice      prove       -     PASS   7 s
 abort_slice      cover       40    PASS   14 s
-access_snapshot  prove       4     PASS   9 s
-access_snapshot  cover       30    PASS   57 s
-apb              prove       6     PASS   11 s
-apb              cover       30    PASS   18 s
+access_snapshot  prove       4     PASS   24 s
+access_snapshot  cover       30    PASS   280 s
+apb              prove       6     PASS   14 s
+apb              cover       30    PASS   26 s
 fail_log         prove       4     PASS   2 s
 fail_log         cover       40    PASS   2 s
 fifo             prove       3     PASS   1 s
@@ -370,7 +371,9 @@ last run of ``make formal``.
      - ``sched_budget``
    * - Active table entries and run words change only by the partition's own
        snapshot outside its run, the copy is the shadow as it stood at the
-       start, and prefetches return what the snapshot wrote
+       start, every run word is the one built from the partition's window
+       words as they stood at the start (reset values for words not written
+       since the reset), and prefetches return what the snapshot wrote
      - ``blh_access``, small build
      - Proved, k-induction of length 4
      - ``access_snapshot``
@@ -378,7 +381,10 @@ last run of ``make formal``.
        reset or while Access is frozen (one cycle after the reset controller,
        with the partition guards), ``PREADY`` is low in warm reset, and each
        transfer reaches the register file once and completes before the reset
-       asserts or after it, counted across warm resets
+       asserts or after it, counted across warm resets. The window RAM port
+       takes no new access from the second frozen cycle and none in warm
+       reset, and a read-modify-write's second cycle belongs to an APB write
+       taken before the freeze and completes with its ``PREADY``
      - ``blh_access`` with ``blh_reset_ctrl``, large build
      - Proved, k-induction of length 6
      - ``apb``
@@ -413,7 +419,10 @@ assertions that tie the harness's copy of the request to the port register
 in Access and to the snapshot engine. A request that is still held is never
 for a running partition, and a request for the partition under snapshot is
 the one the engine took, seen only in its capture cycle or its first two copy
-cycles. The table read credits held by the fabric, the entries of the request
+cycles. While the snapshot runs, the window row it reads holds still, and the
+run fields, expected CRC and carried bits that the engine keeps match the
+window words it has read so far. For the run fields this is written as: applying
+a word already read to the kept fields leaves them unchanged. The table read credits held by the fabric, the entries of the request
 queue, the port register and the credit flop always add up to
 ``TABLE_REQ_DEPTH``.
 
@@ -465,10 +474,20 @@ reset fails them.
      - ``blh_slice_reset_chk``
      - ``frozen_in_warm_reset``, ``freeze_leads_reset`` and
        ``freeze_trails_release``.
+   * - Window RAM port
+     - ``blh_access_chk``
+     - ``window_idle_in_freeze``, ``window_merge_follows_read``,
+       ``window_merge_only_after_read``, ``window_merge_holds_port`` and
+       ``snapshot_window_port_own``. ``window_read_returns_last_write``
+       compares every window read with a mirror of the written words and
+       their reset values.
 
 Limits
 ------
 
+* The snapshot harness's check of every run word against the window words
+  at the start has no concurrent twin. The Access unit test compares the run
+  words of every snapshot with its model instead.
 * The isolation harness's check of snapshot words against the partition
   index has no concurrent twin, because ``blh_slice_chk`` is not bound to the
   index or the registered snapshot word.
