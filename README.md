@@ -48,9 +48,9 @@ through reset, while the other partitions keep running.
 - APB4 register port and an IEEE 1149.1 TAP with a register-access data
   register, sharing one register file. The ID register reads 424C0100h,
   release 1.0.
-- Shadow configuration bank and interval tables, a snapshot per run with a
-  CRC-32C check of the table, legality checks, a lock and a per-partition
-  update bit.
+- Shadow configuration windows in a one-port window RAM and shadow interval
+  tables, a snapshot per run with a CRC-32C check of the table, legality
+  checks, a lock and a per-partition update bit.
 - Run scheduler with safety-manager, software and timer requests, priorities
   and a shift-activity budget with holds, resumes and a hold limit.
 - Partition sequencer with quiesce, clamp, scan entry, exit reset and
@@ -328,13 +328,16 @@ large slice and the test command.
 | Large block (`make synth-central-large`) | Cells after synthesis | Port bits between blocks that are not flop-to-port |
 |---|---|---|
 | `blh_slice` | 25,598 | not checked |
-| `blh_access` | 94,325 | 0 |
+| `blh_access` | 18,113 | 0 |
 | `blh_fabric` | 40,540 | 0 |
 | `blh_diag` | 21,100 | 0 |
 | `blh_scheduler` | 13,675 | 0 |
 
-The slice figure is from the RTL before the boundary flops. `blh_access` is above the 50,000-cell limit, so
-`make synth-central-large` fails on it.
+The slice figure is from the RTL before the boundary flops. The `blh_access`
+figure is from this release, synthesized alone with the flow's `synth` step
+on `syn/large/blh_access/config.mk`, and the others from earlier RTL.
+`blh_access` holds its partition windows in two 256 x 32 fakeram macros,
+beside the two table RAM macros.
 
 Whole-design timing was measured earlier from `make synth` and `make timing`
 on the RTL before the slice boundary flops, with ideal clocks and no wire
@@ -382,15 +385,13 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   before this release were synthesized (`make synth-small`,
   `make synth-central-large`) and simulated at gate level after synthesis.
   The release itself has not been synthesized or laid out.
-- No large central block has been laid out. `blh_scheduler`, `blh_diag` and
-  `blh_fabric` are under the 50,000-cell limit and flop-to-port, and a run of
-  `blh_scheduler` was stopped in detailed routing to free memory.
-  `blh_access` has 94,325 cells after synthesis, above what routes in the
-  machine's memory, and its register file alone has 70,029. It must be cut
-  inside the register file, for example with the per-partition windows in a
-  block of their own behind a registered write and read port, which changes
-  the register file's timing and the APB, TAP and snapshot proofs. This has
-  not been done.
+- No large central block has been laid out. Every large central block is
+  under the 50,000-cell limit and flop-to-port after synthesis, and a run of
+  `blh_scheduler` was stopped in detailed routing to free memory. The
+  synthesized `blh_access` has not been timed, so the paths through the
+  window RAM macros (the read-modify-write's merge and the snapshot's first
+  stage behind the macro output) are checked only by their design for
+  600 MHz.
 - The whole-design timing (`make synth`, `make timing`) was not rerun after
   the slice boundary flops, the unit port registers and the new SDC. The last
   figures show hold at BC missing by 1.6 ps at the active table RAM macro's
