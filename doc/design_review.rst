@@ -226,9 +226,9 @@ shadow window RAM added DR-20 and DR-21.
        through buffers only (``make synth-central-large`` on the synthesized
        netlists, ``make pnr-report`` on the routed ones). Every unit port
        between central units is now registered on both sides, and the
-       synthesized scheduler, Diag, fabric and Access blocks pass. Access is
-       still above the 50,000-cell limit and is not yet cut into smaller
-       blocks. No large block has been laid out.
+       synthesized scheduler, Diag, fabric and Access blocks pass. With its
+       windows in the shadow window RAM, Access has 18,113 cells, under the
+       50,000-cell limit. No large block has been laid out.
    * - DR-18
      - The slice was closed with one external budget and no minimum delay.
        Fabric-to-slice paths of 0.1 ns meet a capture clock delayed by the
