@@ -865,8 +865,8 @@ Both masters see one register space through one register-file port. The APB
 takes exactly two wait states for a read and one for a write (``PREADY`` high
 in the third and second access cycle), except while a snapshot holds the
 access off, after which the same waits apply. A held read has ``PREADY`` in
-access cycle 28 at the latest in the small build and
-29 in the large build, and a held write one cycle earlier.
+access cycle 28 at the latest in the small build and 29 in the large build,
+and a held write one cycle earlier.
 
 A warm reset never splits a transfer. The register file takes no transfer
 from the cycle the guard freezes until it thaws, and a transfer is either
