@@ -3,10 +3,11 @@
 # The merge registers are read only while the merge flag is set, in the cycle
 # after a partial-strobe write, and then they hold that write's address,
 # strobes and data in both designs. They are left unmatched, and the merge
-# flag is amended into the partition of the RAM port, so that it is no free
-# cut there. The RAM is replaced by a wrapper that registers its ports, so the
-# proof compares what both designs drive into the RAM in every cycle and cuts
-# its read data. Both sides start from their own reset state (sim -w writes
+# flag, under both of its names (merge_q and the merge_busy output), is
+# amended into the partitions of the RAM address and write data, so that it
+# is no free cut there. The RAM is replaced by a wrapper that registers its
+# ports, so the proof compares what both designs drive into the RAM in every
+# cycle and cuts its read data. Both sides start from their own reset state (sim -w writes
 # it as the initial value), and abc pdr finds the invariant.
 
 [gold]
@@ -36,6 +37,11 @@ join u_ram.write_data
 
 [partition *]
 amend merge_q ram_partition
+amend merge_q ram_index
+amend merge_q ram_write_data
+amend merge_busy ram_partition
+amend merge_busy ram_index
+amend merge_busy ram_write_data
 
 [strategy sby]
 use sby
