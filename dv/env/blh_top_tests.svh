@@ -79,6 +79,7 @@ class blh_top_tests;
         if (!handled) dispatch_reset_inputs(handled);
         if (!handled) dispatch_gaps(handled);
         if (!handled) dispatch_warm_done(handled);
+        if (!handled) dispatch_access_window(handled);
         if (!handled) blh_top_log::error($sformatf("no test named %s", name));
       end
     endcase
@@ -314,4 +315,5 @@ class blh_top_tests;
   `include "blh_top_tests_reset_inputs.svh"
   `include "blh_top_tests_gaps.svh"
   `include "blh_top_tests_warm_done.svh"
+  `include "blh_top_tests_access_window.svh"
 endclass

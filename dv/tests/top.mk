@@ -14,7 +14,8 @@ TOP_TESTS_COV := apb_tap_same_cycle tap_pause cov_configs abort_sweep quiesce_ti
 TOP_TESTS_DR16 := dr16_recover_admit dr16_budget_spacing
 TOP_TESTS_GAPS := result_codes fault_interval_bits source_priorities request_meets abort_reset_hold \
 	abort_reset_expiry abort_exit_sweep
-TOP_TESTS_ACCESS := abort_deadline reset_warm_report
+TOP_TESTS_ACCESS := abort_deadline reset_warm_report access_window_same_cycle access_window_rmw_snapshot \
+	access_window_midrun access_window_warm_reset access_window_reset_values access_window_lock_rmw
 TOP_TESTS_WARM_DONE := reset_warm_done
 TOP_TESTS := bist_e2e bist_wrong_golden bist_x_source dr01_top overhead sample_kyupy ate_run \
 	tap_openocd invariants_random $(TOP_TESTS_DEPTH) $(TOP_TESTS_ATE) $(TOP_TESTS_DIAG) \
