@@ -259,22 +259,24 @@ task window_tap_check(int unsigned p, int unsigned offset, bit [31:0] expected, 
 endtask
 
 // Read every window word of every partition and compare with window_expect.
-// A TAP read takes about 1,400 cycles, so the large build reads one
-// partition over the TAP.
-task window_check_all(string what, bit over_tap);
-  int unsigned mismatches = blh_top_log::errors;
+// A TAP read takes about 1,400 cycles, so over the TAP the large build reads
+// every word of one partition and, when asked, CHAIN_MASK[0] of the others.
+task window_check_all(string what, bit over_tap, bit tap_every_partition = 0);
+  int unsigned errors_before = blh_top_log::errors;
+  int unsigned reads = 0;
   for (int unsigned p = 0; p < PARTS; p++) begin
-    if (over_tap && !FULL_SIZE && p != GENERIC_PART) continue;
     foreach (window_words[i]) begin
       int unsigned offset = window_words[i];
+      if (over_tap && !FULL_SIZE && p != GENERIC_PART &&
+          (!tap_every_partition || offset != WINDOW_CHAIN_MASK))
+        continue;
       if (over_tap) window_tap_check(p, offset, window_expect[p][offset], what);
       else window_apb_check(p, offset, window_expect[p][offset], what);
+      reads++;
     end
   end
-  blh_top_log::info($sformatf("%0d window words of %0d partitions read over %s %s: %0d errors",
-                              window_words.size(), (over_tap && !FULL_SIZE) ? 1 : PARTS,
-                              over_tap ? "TAP" : "APB", what,
-                              blh_top_log::errors - mismatches));
+  blh_top_log::info($sformatf("%0d window words read over %s %s: %0d errors", reads,
+                              over_tap ? "TAP" : "APB", what, blh_top_log::errors - errors_before));
 endtask
 
 // Write a random value to every window word of every partition
@@ -377,6 +379,31 @@ task window_snapshot_start(blh_top_run run, output int unsigned start);
     blh_top_log::error("no window read was held by the snapshot");
     start = 8;
   end
+  env.apb.write(blh_top_regs::window(p, blh_top_regs::EXPECTED_CRC), run.expected_crc);
+endtask
+
+// A partial write to another partition's window, set up at the calibrated
+// start of a snapshot that ends with CRC
+task window_longest_write(blh_top_run run, int unsigned start, int unsigned other);
+  int unsigned p = run.partition;
+  longint unsigned cleared_at;
+  longint unsigned done_at;
+  bit [31:0] unused;
+  bit error;
+  blh_top_done_t done;
+  bit seen;
+  env.apb.write(blh_top_regs::window(p, blh_top_regs::EXPECTED_CRC), ~run.expected_crc);
+  window_release_request(p, cleared_at);
+  window_wait_until(cleared_at + start);
+  window_transfer_now(1, blh_top_regs::window(other, WINDOW_CHAIN_MASK), $urandom, 4'h3, unused,
+                      error, done_at);
+  blh_top_log::info($sformatf("partial write at the start of a snapshot held %0d wait states",
+                              env.apb.last_waits));
+  blh_top_log::check("PSLVERR of a partial write held by a snapshot", error, 0);
+  env.wait_done(p, 4000, done, seen);
+  if (seen) blh_top_log::check("result of a snapshot with a wrong EXPECTED_CRC", done.result,
+                               MODEL_CRC);
+  window_take_report(p, MODEL_CRC, "of the snapshot that held a write");
   env.apb.write(blh_top_regs::window(p, blh_top_regs::EXPECTED_CRC), run.expected_crc);
 endtask
 
@@ -765,12 +792,14 @@ task access_window_rmw_snapshot();
     blh_top_log::error("writes to another partition's window were not held by the snapshot");
   end
 
-  // Hold a read for the longest time, at the start of a snapshot of a full table
+  // Hold a read, then a partial write, for the longest time, at the start of
+  // a snapshot of a full table
   run = window_run(a, blh_pkg::MAX_INTERVALS, 1, 3);
   run.compute();
   env.program_config(run);
   env.program_table(run);
   window_snapshot_start(run, start);
+  window_longest_write(run, start, b);
   env.sm.ready_percent = 50;
 endtask
 
@@ -884,7 +913,7 @@ task access_window_reset_values();
   for (int unsigned p = 0; p < PARTS; p++) window_expect_reset(p);
   window_check_all("after por_n", 0);
   env.tap.reset();
-  window_check_all("after por_n", 1);
+  window_check_all("after por_n", 1, 1);
   env.tap.stop();
 
   // The next run takes the reset values
@@ -1006,6 +1035,8 @@ task access_window_warm_reset();
     warm_assert();
     env.wait_cycles(WINDOW_WARM_LOW);
     warm_release();
+    apb_first_read(blh_top_regs::window(a, WINDOW_CHAIN_MASK), 0, {what, ", CHAIN_MASK[0]"}, 5,
+                   12);
     wait (freeze_watch_done);
     env.wait_cycles(600);
     check_no_done(a, {"after ", what});
