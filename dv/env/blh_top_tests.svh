@@ -78,6 +78,7 @@ class blh_top_tests;
         if (!handled) dispatch_sched(handled);
         if (!handled) dispatch_tap(handled);
         if (!handled) dispatch_access(handled);
+        if (!handled) dispatch_access_window(handled);
         if (!handled) dispatch_reset_once(handled);
         if (!handled) blh_top_log::error($sformatf("no test named %s", name));
       end
@@ -315,5 +316,6 @@ class blh_top_tests;
   `include "blh_top_tests_abort.svh"
   `include "blh_top_tests_tap.svh"
   `include "blh_top_tests_access.svh"
+  `include "blh_top_tests_access_window.svh"
   `include "blh_top_tests_reset_once.svh"
 endclass
