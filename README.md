@@ -254,8 +254,10 @@ must come from a flop the same way. The ports that leave the subsystem
 (APB, TAP, `por_n`, the safety-manager port with `irq`, the ATE groups and
 `phase_ref`) are listed and not checked, because they meet the SoC rather
 than a neighbouring block, so no path is shared across a cut there, and the
-port budget of the block's SDC times them. `make pnr-report` repeats the
-check on the routed netlists.
+port budget of the block's SDC times them. OpenSTA traces the cone of every
+port bit for the check (`scripts/pnr_ports.tcl`), and a cell that no liberty
+file describes fails it. `make pnr-report` repeats the check on the routed
+netlists.
 
 Every block has its own `config.mk` and SDC under `syn/<build>/<block>/`,
 beside the config of its parent in `syn/<build>/`. The configs share
