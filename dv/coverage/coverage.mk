@@ -19,4 +19,7 @@ COVERAGE_SOURCES = $(if $(coverage_on),dv/coverage/blh_cov_pkg.sv dv/coverage/bl
 	dv/coverage/blh_slice_cov.sv dv/coverage/blh_cov_binds.sv)
 COVERAGE_TOP_SOURCES = $(if $(coverage_on),dv/tb/blh_port_toggle_bits.sv \
 	dv/tb/blh_port_toggle_mon.sv dv/coverage/blh_top_cov.sv)
+# Further Verilator flags of every testbench build, which the mutant runs set
+SIM_FLAGS ?=
+
 coverage_file = $(if $(coverage_on),+verilator+coverage+file+$(1))

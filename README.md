@@ -182,13 +182,22 @@ of its covers. The formal build has two partitions of 32 chains of 4 flops
 `dv/mutants/mutants.tsv` has 94 rows, 61 in control logic and 33 in data
 paths: Access 23, common blocks 11, Diag 5, fabric 10, packages 2,
 scheduler 13, slice 28 and top level 2.
-`scripts/mutants.py draw` draws the lines per RTL file with `shuf` and picks
-each fault from a fixed list of operators, logging every line it passes over
-to `dv/mutants/draws.tsv`. Rows whose line disappeared are kept in
-`dv/mutants/retired.tsv`. Top-level, fabric and slice-wiring rows run against
-a top-level test of the small build, and the others against their unit or
-slice test. A row whose test column names an `eqy` configuration is proved
+The lines were drawn per RTL file with `shuf`, each fault taken from a fixed
+list of operators, and `dv/mutants/draws.tsv` records every line drawn and
+what became of it. Rows whose line disappeared are kept in
+`dv/mutants/retired.tsv`, so that their ids are never reused.
+`scripts/mutants.py check` places every row on the current tree, and
+`check --update` records moved lines and retires rows whose line is gone.
+Rows in the top-level wiring, M84 and M111 run against a top-level test of
+the small build, and the others against the unit or slice test that kills
+them fastest. A row whose test column names an `eqy` configuration is proved
 equivalent with eqy, and M78's row runs an `sby` proof on the mutated copy.
+
+`scripts/mutants.py run` runs each test once unmutated, then every row of
+that test on its own copy of the repository. The copies build without
+coverage at `-O1`, each C++ file alone and without a precompiled header, and
+through ccache (cache in `build/ccache`), so a row compiles only the files
+that its fault changes. Rows and proofs start longest first.
 
 | Verdict (`make mutants`, 8 jobs, 1,007 s) | Rows |
 |---|---|
