@@ -107,6 +107,10 @@ def check(update):
 def run_one(row, work, timeout):
     """Apply one row to a copy of the tree and run its test or proof; return (verdict, detail, seconds)."""
     test, copy = row["test"], os.path.join(work, row["id"])
+
+    # A proof, and an unmutated run that builds its testbench from an empty
+    # cache, may take longer than a mutated run
+    timeout *= 2 if test.startswith(PROOF) else 1 if row["file"] else 3
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT, copy, ignore=lambda folder, names: [
         name for name in names if folder == ROOT and name in ("build", ".git")])
@@ -156,7 +160,7 @@ def run_one(row, work, timeout):
         process = subprocess.Popen(command, cwd=copy, stdout=handle, stderr=subprocess.STDOUT, env=env,
                                    start_new_session=True)
         try:
-            status = process.wait(timeout=timeout * 2 if test.startswith(PROOF) else timeout)
+            status = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             status = None
         # Stop the whole session, because eqy and sby start process groups of their own
@@ -190,7 +194,13 @@ def run(jobs, known, only, work, timeout):
     bases = {test: {"id": "base-" + re.sub(r"\W+", "-", test).strip("-"), "file": "", "test": test}
              for test in tests}
 
-    # A row waits for its unmutated run, whose build fills the cache it reads
+    # A row waits for its unmutated run, and an unmutated run for the first
+    # one of the same build, whose build fills the cache that the others read
+    first = {}
+    for test, base in bases.items():
+        base["after"] = first.setdefault(re.sub(r" (TOP|SLICE)_TEST=.*", "", test), base["id"])
+    for row in rows:
+        row["after"] = bases[row["test"]]["id"] if row["test"] in bases else None
     queue = sorted(list(bases.values()) + rows, key=lambda item: (
         item["id"].startswith("M") and item["test"] in bases, -target_of(item["test"])[2]))
     results, lock = {}, threading.Condition()
@@ -198,16 +208,14 @@ def run(jobs, known, only, work, timeout):
     def worker():
         while True:
             with lock:
-                ready = lambda item: item["test"] not in bases or item is bases[item["test"]] or \
-                    bases[item["test"]]["id"] in results
+                ready = lambda item: item["after"] in (None, item["id"]) or item["after"] in results
                 while queue and not any(ready(item) for item in queue):
                     lock.wait()
                 if not queue:
                     return
                 item = next(item for item in queue if ready(item))
                 queue.remove(item)
-                base = bases.get(item["test"])
-                skip = base is not None and item is not base and results[base["id"]][0] != "passes"
+                skip = item["id"].startswith("M") and item["after"] and results[item["after"]][0] != "passes"
             result = ("NOT JUDGED (test fails unmutated)", "", 0.0) if skip else run_one(item, work, timeout)
             with lock:
                 results[item["id"]] = result
@@ -256,7 +264,8 @@ def main():
     run_cmd.add_argument("--only", default="", help="comma-separated rows to run, all if empty")
     run_cmd.add_argument("--proofs", action="store_true", help="run only the eqy and sby rows")
     run_cmd.add_argument("--timeout", type=int, default=420,
-                         help="wall-clock limit per test row in seconds, twice that per proof")
+                         help="wall-clock limit per mutated test row in seconds, twice that per proof and "
+                         "three times per unmutated run")
     run_cmd.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"),
                          help="folder for the mutated copies and logs")
     args = parser.parse_args()
