@@ -18,8 +18,8 @@ Run the tests first, then merge and check::
     make test
     make coverage
 
-``.ci/run`` runs ``make coverage`` in the wave after ``make test``, beside
-``make mutants``, because both only read what the tests left. To check one
+``.ci/run`` runs ``make coverage`` as soon as ``make test`` has ended, while
+the mutants and proofs may still be running. To check one
 build only, for example after running only the small-build tests, set
 ``COVERAGE_BUILDS=small``. The merged data, the annotated sources
 (``annotated/``) and the list of every uncovered point (``uncovered.txt``)
@@ -27,7 +27,8 @@ are written to ``build/coverage/``. Like every other target, ``make
 coverage`` ends with a line ``N passed, N failed``.
 
 ``COVERAGE=0`` builds every testbench without coverage. The mutant runs use
-it, because they need only the verdict of each test. The flags are set in
+it, because they need only the verdict of each test, and they add Verilator
+flags of their own through ``SIM_FLAGS``. The flags are set in
 ``dv/coverage/coverage.mk``, which every ``.mk`` includes, so a testbench
 run through its own ``.mk`` (for example ``make -f dv/slice/slice.mk``) is
 built the same way as under ``make test``.
@@ -40,6 +41,8 @@ Variable                    Meaning
 ``COVERAGE_KNOWN_MISSES``   Units and cover points that are under target
                             today, each listed in the README's known issues
 ``COVERAGE_EXCLUSIONS``     Exclusion file, ``dv/coverage/exclusions.txt``
+``SIM_FLAGS``               Further Verilator flags of every testbench build,
+                            empty by default
 =========================== ==================================================
 
 Failing runs
