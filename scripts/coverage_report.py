@@ -36,33 +36,28 @@ TOGGLE_FILE = "port_toggles.txt"
 
 # Abort bins that only the slice testbench can reach count from its runs too
 SLICE_FUNCTIONAL = ("abort_cg.abort_seq_cp.",)
+STATE_NAME = r"\b[A-Z][A-Z0-9_]*\b"
 
 
 def relative(path):
     """Path of a source file relative to the repository."""
     text = path.replace("\\", "/")
-    for marker in ("/rtl/", "/dv/"):
-        index = text.rfind(marker)
-        if index >= 0 and not text.startswith(("rtl/", "dv/")):
-            return text[index + 1:]
-    return text
+    if text.startswith(("rtl/", "dv/")):
+        return text
+    marker = next((marker for marker in ("/rtl/", "/dv/") if marker in text), None)
+    return text[text.rfind(marker) + 1:] if marker else text
 
 
 def read_points(path):
-    """Coverage points of one .dat file as dicts with a count."""
+    """Coverage points of one verilator_coverage .dat file, as dicts with a count."""
     points = []
-    with open(path, encoding="utf-8", errors="replace") as handle:
-        for line in handle:
-            if not line.startswith("C '"):
-                continue
+    if not Path(path).is_file():
+        return points
+    for line in Path(path).read_text(encoding="utf-8", errors="replace").splitlines():
+        if line.startswith("C '"):
             key, _, count = line[3:].rpartition("' ")
-            fields = {}
-            for item in key.split("\x01"):
-                if item:
-                    name, _, value = item.partition("\x02")
-                    fields[name] = value
-            fields["count"] = int(count)
-            fields["f"] = relative(fields.get("f", ""))
+            fields = dict(item.partition("\x02")[::2] for item in key.split("\x01") if item)
+            fields.update(count=int(count), f=relative(fields.get("f", "")))
             points.append(fields)
     return points
 
@@ -84,23 +79,18 @@ def scrub(directory, paths):
 
 
 def read_exclusions(path):
-    """Exclusion rules: kind, pattern and a reason each."""
-    rules = []
-    errors = []
+    """Exclusion rules with a kind, a point pattern, an optional build and a reason each."""
+    rules, errors = [], []
     for number, line in enumerate(Path(path).read_text().splitlines(), 1):
-        text = line.strip()
-        if not text or text.startswith("#"):
+        parts = line.split(None, 2)
+        if not parts or parts[0].startswith("#"):
             continue
-        parts = text.split(None, 2)
         if len(parts) < 3 or parts[0] not in ("line", "expr", "toggle", "fsm_state", "fsm_arc"):
             errors.append(f"{path}:{number}: needs a kind, a point and a reason")
             continue
-        rule = {"kind": parts[0], "pattern": parts[1], "reason": parts[2], "used": 0, "build": None}
-        # A build prefix limits a code exclusion to data of that build alone
         prefix, _, rest = parts[1].partition(":")
-        if parts[0] != "toggle" and prefix in ("small", "large"):
-            rule["build"], rule["pattern"] = prefix, rest
-        rules.append(rule)
+        build = prefix if parts[0] != "toggle" and prefix in ("small", "large") else None
+        rules.append({"kind": parts[0], "pattern": rest if build else parts[1], "build": build, "used": 0})
     return rules, errors
 
 
@@ -113,67 +103,46 @@ def excluded(rules, kind, name):
 
 
 def parse_fsm(source, enum_name, state_var, next_var, enum_source=None):
-    """Named states and the arcs the next-state logic can take."""
-    text = Path(source).read_text()
-    text = re.sub(r"//.*", "", text)
+    """Named states and the arcs that the next-state logic can take."""
+    text = re.sub(r"//.*", "", Path(source).read_text())
     enum_text = re.sub(r"//.*", "", Path(enum_source).read_text()) if enum_source else text
     match = re.search(r"typedef\s+enum[^{]*\{(.*?)\}\s*" + enum_name + r"\s*;", enum_text, re.S)
     if not match:
         raise ValueError(f"{source}: no enum {enum_name}")
-    states = {}
-    value = 0
-    for item in match.group(1).split(","):
-        item = item.strip()
-        if not item:
-            continue
+    states, value = {}, 0
+    for item in filter(None, (item.strip() for item in match.group(1).split(","))):
         name, _, encoding = item.partition("=")
-        encoding = encoding.strip()
-        if encoding:
-            digits = encoding.split("'")[-1]
-            base = 10
-            if digits[:1] in "bdh" and "'" in encoding:
-                base = {"b": 2, "d": 10, "h": 16}[digits[0]]
-                digits = digits[1:]
-            value = int(digits.replace("_", ""), base)
+        digits = encoding.strip().split("'")[-1]
+        if "'" in encoding and digits[:1] in ("b", "d", "h"):
+            value = int(digits[1:].replace("_", ""), {"b": 2, "d": 10, "h": 16}[digits[0]])
+        elif digits:
+            value = int(digits.replace("_", ""))
         states[name.strip()] = value
         value += 1
-    names = set(states)
-
-    # Walk the case on the state variable and collect the arm targets
-    arcs = set()
-    lines = text.splitlines()
     assign = re.compile(r"\b" + re.escape(next_var) + r"\s*(<=|=)\s*([^;]*);")
-    index = 0
+    targets = lambda line: {target for found in assign.finditer(line)
+                            for target in re.findall(STATE_NAME, found.group(2)) if target in states}
+
+    # Walk each case on the state variable and take the arm targets. An
+    # assignment ahead of the case in its block applies from every state.
+    arcs, lines, index = set(), text.splitlines(), 0
     while index < len(lines):
         if not re.search(r"\bcase\s*\(\s*" + re.escape(state_var) + r"\s*\)", lines[index]):
             index += 1
             continue
-
-        # Assignments ahead of the case in the same block apply from any state
         start = index
         while start > 0 and not re.search(r"\balways_(comb|ff)\b", lines[start]):
             start -= 1
-        for line in lines[start:index]:
-            for found in assign.finditer(line):
-                for target in set(re.findall(r"\b[A-Z][A-Z0-9_]*\b", found.group(2))) & names:
-                    arcs.update((source_state, target) for source_state in names)
-
-        depth = 0
-        current = []
-        index += 1
-        while index < len(lines):
+        arcs |= {(origin, target) for line in lines[start:index] for target in targets(line) for origin in states}
+        depth, current, index = 0, [], index + 1
+        while index < len(lines) and not (depth == 0 and re.search(r"\bendcase\b", lines[index])):
             line = lines[index]
-            if re.search(r"\bendcase\b", line) and depth == 0:
-                break
             label = re.match(r"\s*([A-Z][A-Z0-9_]*(\s*,\s*[A-Z][A-Z0-9_]*)*)\s*:(?!:)", line)
             if depth == 0 and label:
-                current = [name.strip() for name in label.group(1).split(",")]
-                current = [name for name in current if name in names]
+                current = [name.strip() for name in label.group(1).split(",") if name.strip() in states]
             elif depth == 0 and re.match(r"\s*default\s*:", line):
                 current = []
-            for found in assign.finditer(line):
-                for target in set(re.findall(r"\b[A-Z][A-Z0-9_]*\b", found.group(2))) & names:
-                    arcs.update((source_state, target) for source_state in current)
+            arcs |= {(origin, target) for target in targets(line) for origin in current}
             depth += len(re.findall(r"\bbegin\b", line)) + len(re.findall(r"\bcase\s*\(", line))
             depth -= len(re.findall(r"\bend\b", line)) + len(re.findall(r"\bendcase\b", line))
             index += 1
@@ -181,11 +150,8 @@ def parse_fsm(source, enum_name, state_var, next_var, enum_source=None):
 
     # An FSM written as an if chain may go to any state it assigns
     if not arcs:
-        for found in assign.finditer(text):
-            for target in set(re.findall(r"\b[A-Z][A-Z0-9_]*\b", found.group(2))) & names:
-                arcs.update((source_state, target) for source_state in names)
-    arcs = {(origin, target) for origin, target in arcs if origin != target}
-    return states, arcs
+        arcs = {(origin, target) for target in targets(text) for origin in states}
+    return states, {(origin, target) for origin, target in arcs if origin != target}
 
 
 def cover_name(hier):
@@ -196,14 +162,12 @@ def cover_name(hier):
     return re.sub(r"^cover_", "", hier.split(".")[-1])
 
 
-def percent(hit, total):
-    return 100.0 * hit / total if total else 100.0
-
-
 def figure(hit, total):
-    if not total:
-        return "-"
-    return f"{hit}/{total} {percent(hit, total):.1f}%"
+    return f"{hit}/{total} {100.0 * hit / total:.1f}%" if total else "-"
+
+
+def meets(hit, total, target):
+    return not total or 100.0 * hit / total >= target
 
 
 def main():
@@ -216,25 +180,13 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--known", default="", help="units and cover points known to miss")
     args = parser.parse_args()
-
-    out = Path(args.out)
-    builds = args.builds.split()
-    known = set(args.known.split())
-    passed = 0
-    failed = 0
-    uncovered = []
+    out, builds, known = Path(args.out), args.builds.split(), set(args.known.split())
+    counts, uncovered = [0, 0], []
 
     def verdict(ok, text, name=None):
-        nonlocal passed, failed
-        if ok:
-            passed += 1
-            print(f"PASS {text}")
-        elif name and name in known:
-            passed += 1
-            print(f"MISS {text} (known)")
-        else:
-            failed += 1
-            print(f"FAIL {text}")
+        word = "PASS" if ok else "MISS" if name in known else "FAIL"
+        counts[word == "FAIL"] += 1
+        print(f"{word} {text}" + (" (known)" if word == "MISS" else ""))
 
     rules, errors = read_exclusions(args.exclusions)
     for error in errors:
@@ -244,9 +196,9 @@ def main():
           f"the {' and '.join(builds)} build data")
     rules = applied
 
-    # Check that every run of make test left its data
-    points_by_build = {}
-    functional = defaultdict(int)
+    # Check that every run of make test left its data, and sum the points of
+    # both builds per source point, ignoring the instance
+    merged, user, functional = defaultdict(int), defaultdict(int), defaultdict(int)
     for build in builds:
         expected = (out / f"expected_{build}.txt").read_text().split()
         missing = [path for path in expected if not Path(path).is_file()]
@@ -254,173 +206,129 @@ def main():
             print(f"coverage: missing {path}")
         verdict(not missing, f"{build} build: {len(expected) - len(missing)} of {len(expected)} "
                 "runs wrote coverage data")
-        merged = out / f"{build}.dat"
-        points_by_build[build] = read_points(merged) if merged.is_file() else []
-        print(f"coverage: {build} build, {len(points_by_build[build])} points from {merged}")
-        top = out / f"{build}_top.dat"
-        for point in read_points(top) if top.is_file() else []:
+        points = read_points(out / f"{build}.dat")
+        print(f"coverage: {build} build, {len(points)} points from {out / f'{build}.dat'}")
+        for point in points:
+            if point.get("t") in ("line", "branch", "expr"):
+                merged[(point["t"], point["f"], int(point.get("l", 0)), point.get("n", ""), point.get("o", ""))] \
+                    += point["count"]
+            elif point.get("t") in ("user", "covergroup"):
+                user[(point["f"], point.get("h", ""))] += point["count"]
+        for point in read_points(out / f"{build}_top.dat"):
             if point.get("t") in ("user", "covergroup") and point["f"].startswith(FUNCTIONAL_FILES) \
                     and "fsm_cg." not in point.get("h", ""):
                 functional[(point["f"], point.get("h", ""))] += point["count"]
-        slice_data = out / f"{build}_slice.dat"
-        for point in read_points(slice_data) if slice_data.is_file() else []:
+        for point in read_points(out / f"{build}_slice.dat"):
             if point.get("t") in ("user", "covergroup") and point["f"] == FSM_FILE \
                     and any(name in point.get("h", "") for name in SLICE_FUNCTIONAL):
                 functional[(point["f"], point.get("h", ""))] += point["count"]
 
-    # Merge the builds per source point, ignoring the instance
-    merged = defaultdict(int)
-    info = {}
-    user = defaultdict(int)
-    for build, points in points_by_build.items():
-        for point in points:
-            kind = point.get("t", "")
-            if kind in ("line", "branch", "expr"):
-                key = (kind, point["f"], int(point.get("l", 0)), point.get("n", ""), point.get("o", ""))
-                merged[key] += point["count"]
-                info[key] = point
-            elif kind in ("user", "covergroup"):
-                user[(point["f"], point.get("h", ""))] += point["count"]
-
     # Line and expression figures per RTL unit
     units = defaultdict(lambda: {"line": [0, 0], "expr": [0, 0]})
-    for key, count in merged.items():
-        kind, source, line, _, comment = key
-        if not source.startswith("rtl/") or source.startswith("rtl/chk/"):
-            continue
+    for (kind, source, line, _, comment), count in merged.items():
         group = "expr" if kind == "expr" else "line"
-        if excluded(rules, group, f"{source}:{line}"):
+        if not source.startswith("rtl/") or source.startswith("rtl/chk/") \
+                or excluded(rules, group, f"{source}:{line}"):
             continue
+        units[source][group][0] += bool(count)
         units[source][group][1] += 1
-        if count:
-            units[source][group][0] += 1
-        else:
+        if not count:
             uncovered.append(f"{source}:{line}: {kind} {comment}")
 
-    # FSM figures from the state and arc cover points
-    fsm_results = {}
-    fsm_hits = defaultdict(int)
+    # FSM states and arcs from the state and arc cover points
+    fsm_hits, fsms = defaultdict(int), {}
     for (point_file, hier), count in user.items():
-        found = re.fullmatch(r"(?:__vlAnonCG_)?fsm_cg\.(state|arc)(\d*)_cp\.(state|arc)\[(\d+)\]",
-                             hier)
+        found = re.fullmatch(r"(?:__vlAnonCG_)?fsm_cg\.(state|arc)(\d*)_cp\.(state|arc)\[(\d+)\]", hier)
         if point_file == FSM_FILE and found:
-            base = 256 * int(found.group(2) or 0)
-            fsm_hits[(found.group(1), base + int(found.group(4)))] += count
-    for fsm_id, (source, enum_name, state_var, next_var, *enum_source) in enumerate(FSMS):
-        states, arcs = parse_fsm(source, enum_name, state_var, next_var, *enum_source)
+            fsm_hits[(found.group(1), 256 * int(found.group(2) or 0) + int(found.group(4)))] += count
+    for fsm_id, (source, *fsm) in enumerate(FSMS):
+        states, arcs = parse_fsm(source, *fsm)
         state_hits = {name: fsm_hits[("state", fsm_id * 16 + value)] for name, value in states.items()}
-        arc_hits = {}
-        for origin, origin_value in states.items():
-            for target, target_value in states.items():
-                code = fsm_id * 256 + origin_value * 16 + target_value
-                arc_hits[(origin, target)] = fsm_hits[("arc", code)]
-        seen_outside = {arc for arc, count in arc_hits.items() if count and arc not in arcs}
-        all_arcs = arcs | seen_outside
+        arc_hits = {(origin, target): fsm_hits[("arc", fsm_id * 256 + origin_value * 16 + target_value)]
+                    for origin, origin_value in states.items() for target, target_value in states.items()}
+        outside = {arc for arc, count in arc_hits.items() if count and arc not in arcs}
         state_list = [name for name in states if not excluded(rules, "fsm_state", f"{source}:{name}")]
-        arc_list = sorted(arc for arc in all_arcs
+        arc_list = sorted(arc for arc in arcs | outside
                           if not excluded(rules, "fsm_arc", f"{source}:{arc[0]}->{arc[1]}"))
-        fsm_results[source] = (state_list, state_hits, arc_list, arc_hits, seen_outside)
+        fsms[source] = (state_list, [name for name in state_list if not state_hits[name]],
+                        arc_list, [arc for arc in arc_list if not arc_hits[arc]], outside)
 
-    # Print the unit table and check the targets
+    # Print the unit table
     print()
     print("coverage: expression points come from the unit and slice runs, whose builds record them")
     print(f"{'unit':32} {'line':>18} {'fsm state':>14} {'fsm arc':>16} {'expression':>18}")
-    for source in sorted(set(units) | set(fsm_results)):
-        line_hit, line_total = units[source]["line"]
-        expr_hit, expr_total = units[source]["expr"]
-        state_text = arc_text = "-"
-        state_ok = True
-        if source in fsm_results:
-            state_list, state_hits, arc_list, arc_hits, _ = fsm_results[source]
-            state_hit = sum(1 for name in state_list if state_hits[name])
-            arc_hit = sum(1 for arc in arc_list if arc_hits[arc])
-            state_text = figure(state_hit, len(state_list))
-            arc_text = figure(arc_hit, len(arc_list))
-            state_ok = percent(state_hit, len(state_list)) >= STATE_TARGET
-        print(f"{source[4:-3]:32} {figure(line_hit, line_total):>18} {state_text:>14} "
-              f"{arc_text:>16} {figure(expr_hit, expr_total):>18}")
+    for source in sorted(set(units) | set(fsms)):
+        state_list, unhit, arc_list, unhit_arcs, _ = fsms.get(source, ([], [], [], [], set()))
+        state_text = figure(len(state_list) - len(unhit), len(state_list)) if source in fsms else "-"
+        arc_text = figure(len(arc_list) - len(unhit_arcs), len(arc_list)) if source in fsms else "-"
+        print(f"{source[4:-3]:32} {figure(*units[source]['line']):>18} {state_text:>14} "
+              f"{arc_text:>16} {figure(*units[source]['expr']):>18}")
     print()
 
     # Every module of the shipped file lists with procedural code must have line data
-    listed = set()
-    for build in builds:
-        for entry in Path(f"rtl/blh_lbist_{build}.f").read_text().split():
-            if entry.startswith("rtl/") and not entry.endswith("_pkg.sv"):
-                listed.add(entry)
+    listed = {entry for build in builds for entry in Path(f"rtl/blh_lbist_{build}.f").read_text().split()
+              if entry.startswith("rtl/") and not entry.endswith("_pkg.sv")}
     for source in sorted(listed - set(units)):
-        text = re.sub(r"//.*", "", Path(source).read_text())
-        if re.search(r"\b(always\w*|assign|function|initial)\b", text):
+        if re.search(r"\b(always\w*|assign|function|initial)\b", re.sub(r"//.*", "", Path(source).read_text())):
             verdict(False, f"{Path(source).stem}: no line points in the data")
             uncovered.append(f"{source}: no line points")
         else:
             print(f"coverage: {Path(source).stem} has no procedural code and no line points")
 
-    for source in sorted(set(units) | set(fsm_results)):
-        unit = Path(source).stem
-        line_hit, line_total = units[source]["line"]
-        line_ok = line_total > 0 and percent(line_hit, line_total) >= LINE_TARGET
-        verdict(line_ok, f"{unit}: line {figure(line_hit, line_total)}, target {LINE_TARGET:.0f}%",
-                unit)
-        if source in fsm_results:
-            state_list, state_hits, arc_list, arc_hits, seen_outside = fsm_results[source]
-            unhit = [name for name in state_list if not state_hits[name]]
-            state_hit = len(state_list) - len(unhit)
-            verdict(not unhit, f"{unit}: FSM state {figure(state_hit, len(state_list))}"
+    # Check the line and FSM state targets per unit
+    for source in sorted(set(units) | set(fsms)):
+        unit, (line_hit, line_total) = Path(source).stem, units[source]["line"]
+        verdict(line_total > 0 and meets(line_hit, line_total, LINE_TARGET),
+                f"{unit}: line {figure(line_hit, line_total)}, target {LINE_TARGET:.0f}%", unit)
+        if source in fsms:
+            state_list, unhit, arc_list, unhit_arcs, outside = fsms[source]
+            verdict(meets(len(state_list) - len(unhit), len(state_list), STATE_TARGET),
+                    f"{unit}: FSM state {figure(len(state_list) - len(unhit), len(state_list))}"
                     + (f", unhit {' '.join(unhit)}" if unhit else ""), unit)
-            for name in unhit:
-                uncovered.append(f"{source}: fsm_state {name}")
-            for origin, target in arc_list:
-                if not arc_hits[(origin, target)]:
-                    print(f"  unhit arc {unit}: {origin} -> {target}")
-                    uncovered.append(f"{source}: fsm_arc {origin} -> {target}")
-            for origin, target in sorted(seen_outside):
+            uncovered += [f"{source}: fsm_state {name}" for name in unhit]
+            for origin, target in unhit_arcs:
+                print(f"  unhit arc {unit}: {origin} -> {target}")
+                uncovered.append(f"{source}: fsm_arc {origin} -> {target}")
+            for origin, target in sorted(outside):
                 print(f"  arc {unit}: {origin} -> {target} taken outside the parsed next-state case")
 
     # Toggle of every top-level port bit in each build, from the port monitor's records
-    ports = re.findall(r"^\s*(?:input|output)\s+[^;()]*?\b(\w+)\s*,?\s*$",
-                       Path(TOP_FILE).read_text(), re.M)
+    ports = re.findall(r"^\s*(?:input|output)\s+[^;()]*?\b(\w+)\s*,?\s*$", Path(TOP_FILE).read_text(), re.M)
     for build in builds:
-        toggled = defaultdict(int)
-        unread = []
+        toggled, unread = defaultdict(int), []
         for path in (out / f"expected_{build}_top.txt").read_text().split():
             record = Path(path).parent / TOGGLE_FILE
-            if not record.is_file():
+            lines = record.read_text().splitlines() if record.is_file() else None
+            if lines is None:
                 unread.append(str(record))
-                continue
-            for number, line in enumerate(record.read_text().splitlines(), 1):
+            for number, line in enumerate(lines or [], 1):
                 found = re.fullmatch(r"(\w+\[\d+\]) (rise|fall) ([01])", line.strip())
-                if not found:
+                if found:
+                    toggled[(found.group(1), found.group(2))] += int(found.group(3))
+                else:
                     unread.append(f"{record}:{number}")
-                    continue
-                toggled[(found.group(1), found.group(2))] += int(found.group(3))
         for name in unread:
             print(f"coverage: port toggles not read from {name}")
         seen = {bit.split("[")[0] for bit, _ in toggled}
-        missing = []
-        total = 0
-        for (bit, direction), count in sorted(toggled.items()):
-            if excluded(rules, "toggle", f"{build}:{bit}:{direction}"):
-                continue
-            total += 1
-            if not count:
-                missing.append(f"{bit} {direction}")
+        counted = [(bit, direction, count) for (bit, direction), count in sorted(toggled.items())
+                   if not excluded(rules, "toggle", f"{build}:{bit}:{direction}")]
+        missing = [f"{bit} {direction}" for bit, direction, count in counted if not count]
         absent = [port for port in ports if port not in seen]
-        for name in missing:
-            uncovered.append(f"{TOP_FILE}: toggle {build} {name}")
+        uncovered += [f"{TOP_FILE}: toggle {build} {name}" for name in missing]
         for name in missing[:40]:
             print(f"  no toggle {build}: {name}")
         if len(missing) > 40:
             print(f"  ... {len(missing) - 40} more in {out / 'uncovered.txt'}")
-        verdict(not missing and not absent and not unread and total > 0,
-                f"{build} build: {total - len(missing)} of {total} port toggles on {len(seen)} ports"
+        verdict(not missing and not absent and not unread and counted,
+                f"{build} build: {len(counted) - len(missing)} of {len(counted)} port toggles on {len(seen)} ports"
                 + (f", no data for {' '.join(absent)}" if absent else "")
                 + (f", {len(unread)} records missing or unread" if unread else ""))
 
-    # Functional cover points of the top-level runs, merged over instances
-    bins = defaultdict(int)
+    # Functional cover points of the top-level runs merged over instances, and
+    # the checkers' cover points, which are reported only
+    bins, checker = defaultdict(int), defaultdict(int)
     for (source, hier), count in functional.items():
         bins[(source, cover_name(hier))] += count
-    checker = defaultdict(int)
     for (source, hier), count in user.items():
         if source.startswith("rtl/chk/"):
             checker[(source, hier.split(".")[-1])] += count
@@ -430,10 +338,9 @@ def main():
     for source, name in unhit:
         verdict(False, f"cover point {name} not hit", name)
         uncovered.append(f"{source}: cover {name}")
-    functional = bins
-    if functional and not unhit:
-        verdict(True, f"{len(functional)} functional cover points hit")
-    if not functional:
+    if bins and not unhit:
+        verdict(True, f"{len(bins)} functional cover points hit")
+    if not bins:
         verdict(False, "no functional cover points in the data")
     checker_unhit = sorted(key for key, count in checker.items() if not count)
     print(f"coverage: {len(checker)} checker cover points, {len(checker_unhit)} unhit (reported only)")
@@ -445,8 +352,8 @@ def main():
             print(f"coverage: exclusion {rule['kind']} {rule['pattern']} matched nothing")
     (out / "uncovered.txt").write_text("\n".join(uncovered) + "\n")
     print(f"coverage: {len(uncovered)} uncovered points listed in {out / 'uncovered.txt'}")
-    print(f"{passed} passed, {failed} failed")
-    return 0 if failed == 0 else 1
+    print(f"{counts[0]} passed, {counts[1]} failed")
+    return 1 if counts[1] else 0
 
 
 if __name__ == "__main__":
