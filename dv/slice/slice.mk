@@ -41,7 +41,7 @@ $(addprefix slice-sim-,$(SLICE_BUILDS)): slice-sim-%:
 	@echo "=== slice testbench: build $*"
 	@mkdir -p $(SLICE_OUT)/$*
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  --timescale 1ps/1ps --x-assign unique --x-initial unique -j $(SLICE_JOBS) $(COVERAGE_FLAGS) \
+	  --timescale 1ps/1ps --x-assign unique --x-initial unique -j $(SLICE_JOBS) $(COVERAGE_FLAGS) $(SIM_FLAGS) \
 	  $(call slice_rtl,$*) -f rtl/blh_chk.f -f dv/slice/blh_slice_tb.f $(COVERAGE_SOURCES) \
 	  --top-module blh_slice_tb --Mdir $(SLICE_OUT)/$*/obj -o sim \
 	  > $(SLICE_OUT)/$*/build.log 2>&1 \
@@ -50,23 +50,45 @@ $(addprefix slice-sim-,$(SLICE_BUILDS)): slice-sim-%:
 # Runs that fail today, as <test>:<build>, each listed in the README's known issues
 SLICE_KNOWN_FAILING ?= warm_reset_states:large
 
+# Runs at once in test-slice, one simulator process each
+SLICE_PARALLEL ?= 4
+
+SLICE_RUNS := $(foreach build,$(SLICE_BUILDS),$(foreach test,$(SLICE_TEST),\
+	$(if $(and $(filter large,$(build)),$(filter $(test),$(SLICE_SMALL_ONLY))),,slice-$(test)-$(build))))
+
+.PHONY: $(SLICE_RUNS)
+
+# Run one test; the verdict goes to <test>.result
+slice-%: SLICE_NAME = $(word 1,$(subst -, ,$*))
+slice-%: SLICE_BUILD = $(word 2,$(subst -, ,$*))
+$(SLICE_RUNS): slice-%:
+	@log=$(SLICE_OUT)/$(SLICE_BUILD)/$(SLICE_NAME).log; \
+	mkdir -p $(SLICE_OUT)/$(SLICE_BUILD)/coverage; rm -f $(SLICE_OUT)/$(SLICE_BUILD)/coverage/$(SLICE_NAME).dat; \
+	echo "=== slice $(SLICE_NAME) ($(SLICE_BUILD) build, seed $(SLICE_SEED))"; \
+	timeout $(SLICE_TIMEOUT) $(SLICE_OUT)/$(SLICE_BUILD)/obj/sim +TEST=$(SLICE_NAME) \
+	  +verilator+seed+$(SLICE_SEED) +verilator+rand+reset+2 \
+	  +verilator+error+limit+1000 $(call coverage_file,$(SLICE_OUT)/$(SLICE_BUILD)/coverage/$(SLICE_NAME).dat) \
+	  > $$log 2>&1; \
+	status=$$?; \
+	grep -E 'TIMEOUT|ERROR|%Error' $$log | head -n 8; grep -E '^(PASS|FAIL|OVERHEAD|ABORT)' $$log; \
+	if [ $$status -eq 0 ] && grep -q '^PASS' $$log && ! grep -q '%Error' $$log; then \
+	  echo PASS > $(SLICE_OUT)/$(SLICE_BUILD)/$(SLICE_NAME).result; \
+	else \
+	  echo FAIL > $(SLICE_OUT)/$(SLICE_BUILD)/$(SLICE_NAME).result; \
+	fi
+
+# Build both builds, run every test and sum the verdicts
 test-slice: $(addprefix slice-sim-,$(SLICE_BUILDS))
+	@rm -f $(foreach build,$(SLICE_BUILDS),$(SLICE_OUT)/$(build)/*.result)
+	@$(MAKE) --no-print-directory -k -f $(firstword $(MAKEFILE_LIST)) -j $(SLICE_PARALLEL) \
+	  --output-sync=target $(SLICE_RUNS) || true
 	@passed=0; failed=0; known=0; failures=""; \
 	for build in $(SLICE_BUILDS); do \
 	  for test in $(SLICE_TEST); do \
 	    if [[ $$build == large && " $(SLICE_SMALL_ONLY) " == *" $$test "* ]]; then \
 	      echo "=== slice $$test ($$build build): small build only"; continue; \
 	    fi; \
-	    log=$(SLICE_OUT)/$$build/$$test.log; \
-	    mkdir -p $(SLICE_OUT)/$$build/coverage; rm -f $(SLICE_OUT)/$$build/coverage/$$test.dat; \
-	    echo "=== slice $$test ($$build build, seed $(SLICE_SEED))"; \
-	    timeout $(SLICE_TIMEOUT) $(SLICE_OUT)/$$build/obj/sim +TEST=$$test \
-	      +verilator+seed+$(SLICE_SEED) +verilator+rand+reset+2 \
-	      +verilator+error+limit+1000 $(call coverage_file,$(SLICE_OUT)/$$build/coverage/$$test.dat) \
-	      > $$log 2>&1; \
-	    status=$$?; \
-	    grep -E 'TIMEOUT|ERROR|%Error' $$log | head -n 8; grep -E '^(PASS|FAIL|OVERHEAD|ABORT)' $$log; \
-	    if [ $$status -eq 0 ] && grep -q '^PASS' $$log && ! grep -q '%Error' $$log; then \
+	    if grep -qs PASS $(SLICE_OUT)/$$build/$$test.result; then \
 	      passed=$$((passed + 1)); \
 	    elif [[ " $(SLICE_KNOWN_FAILING) " == *" $$test:$$build "* ]]; then \
 	      known=$$((known + 1)); echo "$$test ($$build build): fails, a listed known issue"; \
