@@ -25,6 +25,21 @@ gold-nomatch *valid_q1
 gold-nomatch *comp_misr_lanes_q1*
 gold-nomatch *update
 
+# Prove the bits of each vector together, one proof per vector rather than per bit
+[collect *]
+join misr_seq_result
+join comp_up_ate_out_q2
+join misr.misr_seq_result
+join misr.seq_misr_golden
+join misr.lane_vector
+join compactor.part_scan_out
+join compactor.decomp_comp_mask
+join compactor.cfg_chain_mask
+join compactor.clk_comp_strobe
+join compactor.comp_up_ate_out_q2
+join compactor.lanes
+join compactor.folded
+
 [strategy sby]
 use sby
 depth 4
