@@ -50,7 +50,14 @@ top_rtl = -f rtl/blh_lbist_$(1).f
 top_sample = -GSAMPLE_CORE=1 $(filter-out %_pkg.sv,$(wildcard dv/models/sample/*.sv))
 top_sample_pkg = dv/models/sample/blh_tb_sample_pkg.sv
 
-TOP_RUNS := $(foreach build,$(TOP_BUILDS),$(foreach test,$(TOP_TEST),top-$(test)-$(build)))
+# Tests that run longest, started first so that no core waits for them at the end
+TOP_LONG ?= random_traffic_s1 random_traffic_s2 random_traffic_s3 random_traffic_s4 \
+	invariants_random diag_log_full abort_sweep reset_warm_done request_meets \
+	dr16_budget_spacing abort_exit_sweep abort_reset_expiry dr16_recover_admit diag_multi
+top_ordered = $(foreach test,$(TOP_LONG),$(filter $(test),$(TOP_TEST))) $(filter-out $(TOP_LONG),$(TOP_TEST))
+
+# Runs of the large build first, because each run there takes longer
+TOP_RUNS := $(foreach test,$(top_ordered),$(foreach build,$(sort $(TOP_BUILDS)),top-$(test)-$(build)))
 
 .PHONY: test-top $(addprefix top-sim-,$(TOP_BUILDS)) $(TOP_RUNS)
 
@@ -59,7 +66,7 @@ $(addprefix top-sim-,$(TOP_BUILDS)): top-sim-%:
 	@echo "=== top testbench: build $*"
 	@mkdir -p $(TOP_OUT)/$*
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  --timescale 1ps/1ps --x-assign unique --x-initial unique -j $(TOP_JOBS) $(COVERAGE_TOP_FLAGS) \
+	  --timescale 1ps/1ps --x-assign unique --x-initial unique -j $(TOP_JOBS) $(COVERAGE_TOP_FLAGS) $(SIM_FLAGS) \
 	  -MAKEFLAGS "OPT_FAST=$(TOP_OPT_FAST) OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  $(call top_rtl,$*) -f rtl/blh_chk.f $(call top_sample_pkg,$*) $(call top_sample,$*) \
 	  -f dv/tb/blh_tb_top.f $(COVERAGE_SOURCES) $(COVERAGE_TOP_SOURCES) --top-module blh_tb_top --Mdir $(TOP_OUT)/$*/obj -o sim \
@@ -118,14 +125,15 @@ $(TOP_RUNS): top-%:
 	if [[ $$status -eq 0 ]]; then echo PASS > $$result; else echo FAIL > $$result; fi; \
 	echo "top $(TOP_NAME) ($(TOP_BUILD) build): $$(cat $$result)"
 
-# Build both builds, run every test and sum the verdicts
+# Each run waits only for the build and the expected captures it needs
+$(foreach build,$(TOP_BUILDS),$(eval $(filter %-$(build),$(TOP_RUNS)): top-sim-$(build)))
+$(foreach build,$(TOP_BUILDS),$(eval $(filter top-sample_kyupy%-$(build),$(TOP_RUNS)): \
+	$(TOP_OUT)/$(build)/sample_expected.cap))
+
+# Build both builds, run every test as soon as its build is done and sum the verdicts
 test-top:
 	@rm -f $(foreach build,$(TOP_BUILDS),$(TOP_OUT)/$(build)/*.result)
-	@$(MAKE) --no-print-directory -k -f $(firstword $(MAKEFILE_LIST)) -j 2 TOP_JOBS=1 \
-	  $(addprefix top-sim-,$(TOP_BUILDS)) || true; \
-	$(if $(filter sample_kyupy%,$(TOP_TEST)),$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
-	  $(foreach build,$(TOP_BUILDS),$(TOP_OUT)/$(build)/sample_expected.cap) || true;) \
-	$(MAKE) --no-print-directory -k -f $(firstword $(MAKEFILE_LIST)) -j $(TOP_PARALLEL) \
+	@$(MAKE) --no-print-directory -k -f $(firstword $(MAKEFILE_LIST)) -j $(TOP_PARALLEL) \
 	  --output-sync=target $(TOP_RUNS) || true; \
 	passed=0; failed=0; known=0; failures=""; known_failures=""; \
 	for build in $(TOP_BUILDS); do \
