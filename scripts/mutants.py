@@ -110,7 +110,7 @@ def run_one(row, work, timeout):
 
     # A proof, and an unmutated run that builds its testbench from an empty
     # cache, may take longer than a mutated run
-    timeout *= 2 if test.startswith(PROOF) else 1 if row["file"] else 3
+    timeout *= 2 if test.startswith(PROOF) else 1 if row["file"] else 6
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT, copy, ignore=lambda folder, names: [
         name for name in names if folder == ROOT and name in ("build", ".git")])
@@ -265,7 +265,7 @@ def main():
     run_cmd.add_argument("--proofs", action="store_true", help="run only the eqy and sby rows")
     run_cmd.add_argument("--timeout", type=int, default=420,
                          help="wall-clock limit per mutated test row in seconds, twice that per proof and "
-                         "three times per unmutated run")
+                         "six times per unmutated run")
     run_cmd.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"),
                          help="folder for the mutated copies and logs")
     args = parser.parse_args()
