@@ -78,7 +78,7 @@ test:
 
 .PHONY: test-common
 test-common:
-	SEED=$(SEED) COVERAGE_FLAGS="$(COVERAGE_FLAGS)" SIM_FLAGS="$(SIM_FLAGS)" COVERAGE_SOURCES="$(COVERAGE_SOURCES)" \
+	SEED=$(SEED) COVERAGE_FLAGS="$(COVERAGE_FLAGS)" SIM_FLAGS="$(SIM_FLAGS)" SIM_OPT="$(SIM_OPT)" COVERAGE_SOURCES="$(COVERAGE_SOURCES)" \
 	  scripts/run_tests.sh $(COMMON_TESTS)
 
 # Elaborate each build in Yosys and reject latches, loops and bad drivers

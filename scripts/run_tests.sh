@@ -14,6 +14,7 @@ out_root=${TESTS_OUT:-build/tests}
 read -r -a coverage_flags <<< "${COVERAGE_FLAGS:-}"
 read -r -a coverage_sources <<< "${COVERAGE_SOURCES:-}"
 read -r -a sim_flags <<< "${SIM_FLAGS:-}"
+sim_opt=${SIM_OPT:--O1}
 passed=0
 failed=0
 failures=()
@@ -52,6 +53,7 @@ for spec in "$@"; do
   # Compile with assertions on and random initial values
   if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique -j "$jobs" "${coverage_flags[@]}" "${sim_flags[@]}" \
+    -MAKEFLAGS "OPT_FAST=$sim_opt OPT_GLOBAL=$sim_opt" \
     -f "rtl/blh_lbist_$build.f" -f rtl/blh_chk.f "${tb_args[@]}" "${coverage_sources[@]}" \
     --top-module "$name" --Mdir "$out/obj" -o sim >"$out/build.log" 2>&1; then
     tail -n 20 "$out/build.log"

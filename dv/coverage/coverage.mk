@@ -22,4 +22,10 @@ COVERAGE_TOP_SOURCES = $(if $(coverage_on),dv/tb/blh_port_toggle_bits.sv \
 # Further Verilator flags of every testbench build, which the mutant runs set
 SIM_FLAGS ?=
 
+# C++ optimization of the testbench builds other than the top level, which
+# sets its own. -O1 compiles the large generated functions in well under half
+# the time of Verilator's default -Os, and the simulators run as fast.
+SIM_OPT ?= -O1
+sim_make_flags = -MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT)"
+
 coverage_file = $(if $(coverage_on),+verilator+coverage+file+$(1))

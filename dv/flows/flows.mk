@@ -68,7 +68,7 @@ sample-test: $(SAMPLE_TESTS)
 
 $(SAMPLE_DIR)/tb_%/Vblh_tb_sample_tb: $(SAMPLE_TB_SOURCES)
 	@echo "=== build sample test $*"
-	verilator --binary --timing -Wall -j 2 --build-jobs 2 -Mdir $(@D) \
+	verilator --binary --timing -Wall -j 2 --build-jobs 2 $(sim_make_flags) -Mdir $(@D) \
 	  --top-module blh_tb_sample_tb \
 	  -GNUM_CHAINS=$(call sample_chains,$*) -GCHAIN_LEN=$(call sample_length,$*) \
 	  $(SAMPLE_TB_SOURCES) > $(SAMPLE_DIR)/build_tb_$*.log 2>&1 \

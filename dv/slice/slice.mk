@@ -41,7 +41,7 @@ $(addprefix slice-sim-,$(SLICE_BUILDS)): slice-sim-%:
 	@echo "=== slice testbench: build $*"
 	@mkdir -p $(SLICE_OUT)/$*
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  --timescale 1ps/1ps --x-assign unique --x-initial unique -j $(SLICE_JOBS) $(COVERAGE_FLAGS) $(SIM_FLAGS) \
+	  --timescale 1ps/1ps --x-assign unique --x-initial unique -j $(SLICE_JOBS) $(COVERAGE_FLAGS) $(SIM_FLAGS) $(sim_make_flags) \
 	  $(call slice_rtl,$*) -f rtl/blh_chk.f -f dv/slice/blh_slice_tb.f $(COVERAGE_SOURCES) \
 	  --top-module blh_slice_tb --Mdir $(SLICE_OUT)/$*/obj -o sim \
 	  > $(SLICE_OUT)/$*/build.log 2>&1 \

@@ -14,7 +14,7 @@ $(addprefix test-access-,$(ACCESS_BUILDS)): test-access-%:
 	@mkdir -p $(ACCESS_OUT)
 	@echo "[access] building the $* testbench"
 	verilator --binary --timing --assert --no-sched-zero-delay --timescale 1ns/1ps --top-module tb_access \
-	  $(COVERAGE_FLAGS) $(SIM_FLAGS) \
+	  $(COVERAGE_FLAGS) $(SIM_FLAGS) $(sim_make_flags) \
 	  -Mdir $(ACCESS_OUT)/obj_$* --build-jobs 2 -o tb_access \
 	  rtl/build/$*/blh_build_pkg.sv -f dv/unit/access/access.f $(COVERAGE_SOURCES) > $(ACCESS_OUT)/build_$*.log 2>&1 \
 	  || (tail -40 $(ACCESS_OUT)/build_$*.log; exit 1)

@@ -41,7 +41,7 @@ $(DIAG_BUILD_DIR)/record-%/Vblh_diag_record_tb: $(DIAG_RECORD_RTL) dv/unit/diag/
 		$(COVERAGE_SOURCES)
 	@echo "== build diag record path test ($*)"
 	@mkdir -p $(DIAG_BUILD_DIR)/record-$*
-	$(DIAG_VERILATOR) $(DIAG_RECORD_FLAGS) $(COVERAGE_FLAGS) $(SIM_FLAGS) --Mdir $(DIAG_BUILD_DIR)/record-$* \
+	$(DIAG_VERILATOR) $(DIAG_RECORD_FLAGS) $(COVERAGE_FLAGS) $(SIM_FLAGS) $(sim_make_flags) --Mdir $(DIAG_BUILD_DIR)/record-$* \
 		rtl/build/$*/blh_build_pkg.sv $(DIAG_RECORD_RTL) dv/unit/diag/blh_diag_record_tb.sv \
 		$(COVERAGE_SOURCES)
 
@@ -57,7 +57,7 @@ $(DIAG_BUILD_DIR)/%/Vblh_diag_tb: $(DIAG_RTL) $(DIAG_TB) dv/unit/diag/blh_diag_e
 		$(COVERAGE_SOURCES)
 	@echo "== build diag unit test ($*)"
 	@mkdir -p $(DIAG_BUILD_DIR)/$*
-	$(DIAG_VERILATOR) $(DIAG_FLAGS) $(COVERAGE_FLAGS) $(SIM_FLAGS) --Mdir $(DIAG_BUILD_DIR)/$* \
+	$(DIAG_VERILATOR) $(DIAG_FLAGS) $(COVERAGE_FLAGS) $(SIM_FLAGS) $(sim_make_flags) --Mdir $(DIAG_BUILD_DIR)/$* \
 		rtl/build/$*/blh_build_pkg.sv $(DIAG_RTL) $(DIAG_TB) $(COVERAGE_SOURCES)
 
 test-diag-%: $(DIAG_BUILD_DIR)/%/Vblh_diag_tb

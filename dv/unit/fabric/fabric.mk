@@ -28,7 +28,7 @@ $(addprefix test-fabric-,$(FABRIC_BUILDS)): test-fabric-%:
 	@echo "[fabric] building the $* testbench"
 	@mkdir -p $(FABRIC_OUT)/$*
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique --build-jobs 2 -j 2 $(COVERAGE_FLAGS) $(SIM_FLAGS) \
+	  --x-assign unique --x-initial unique --build-jobs 2 -j 2 $(COVERAGE_FLAGS) $(SIM_FLAGS) $(sim_make_flags) \
 	  --top-module blh_fabric_tb --Mdir $(FABRIC_OUT)/$*/obj -o sim \
 	  rtl/build/$*/blh_build_pkg.sv $(FABRIC_SRC) $(COVERAGE_SOURCES) > $(FABRIC_OUT)/$*/build.log 2>&1 \
 	  || { tail -n 30 $(FABRIC_OUT)/$*/build.log; exit 1; }

@@ -25,7 +25,7 @@ $(addprefix test-part-seq-,$(PART_SEQ_BUILDS)): test-part-seq-%:
 	@echo "[part_seq] building the $* testbench"
 	@mkdir -p $(PART_SEQ_OUT)/$*
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique --build-jobs 2 -j 2 $(COVERAGE_FLAGS) $(SIM_FLAGS) \
+	  --x-assign unique --x-initial unique --build-jobs 2 -j 2 $(COVERAGE_FLAGS) $(SIM_FLAGS) $(sim_make_flags) \
 	  --top-module blh_part_seq_tb --Mdir $(PART_SEQ_OUT)/$*/obj -o sim \
 	  rtl/build/$*/blh_build_pkg.sv $(PART_SEQ_SRC) $(COVERAGE_SOURCES) > $(PART_SEQ_OUT)/$*/build.log 2>&1 \
 	  || { tail -n 30 $(PART_SEQ_OUT)/$*/build.log; exit 1; }

@@ -41,7 +41,7 @@ $(SCHED_BUILD_DIR)/%/Vblh_sched_tb: $(SCHED_RTL) $(SCHED_TB_DEPS) rtl/build/%/bl
 		$(COVERAGE_SOURCES)
 	@echo "== build scheduler unit test ($*)"
 	@mkdir -p $(SCHED_BUILD_DIR)/$*
-	$(SCHED_VERILATOR) $(SCHED_FLAGS) $(COVERAGE_FLAGS) $(SIM_FLAGS) --Mdir $(SCHED_BUILD_DIR)/$* \
+	$(SCHED_VERILATOR) $(SCHED_FLAGS) $(COVERAGE_FLAGS) $(SIM_FLAGS) $(sim_make_flags) --Mdir $(SCHED_BUILD_DIR)/$* \
 		rtl/build/$*/blh_build_pkg.sv $(SCHED_RTL) $(SCHED_TB) $(COVERAGE_SOURCES)
 
 test-sched-%: $(SCHED_BUILD_DIR)/%/Vblh_sched_tb

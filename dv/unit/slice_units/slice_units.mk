@@ -50,7 +50,7 @@ $(SLICE_UNITS_TARGETS): test-slice-units-%:
 	  out=$(SLICE_UNITS_OUT)/$$build/$$test; mkdir -p $$out; \
 	  echo "[slice_units] building $$test ($$build build)"; \
 	  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	    --x-assign unique --x-initial unique --build-jobs 2 -j 2 $(COVERAGE_FLAGS) $(SIM_FLAGS) \
+	    --x-assign unique --x-initial unique --build-jobs 2 -j 2 $(COVERAGE_FLAGS) $(SIM_FLAGS) $(sim_make_flags) \
 	    --top-module $$test --Mdir $$out/obj -o sim \
 	    rtl/build/$$build/blh_build_pkg.sv $(SLICE_UNITS_SRC) $(SLICE_UNITS_TB_SRC) \
 	    dv/unit/slice_units/$$test.sv $(COVERAGE_SOURCES) \

@@ -108,16 +108,25 @@ make lint elab test formal mutants coverage
 ```
 
 `.ci/run` installs galois and kyupy into a virtual environment under `build/`,
-installs OpenOCD, Icarus Verilog and other Debian packages that are missing,
-and runs that command in three waves that share the cores: `lint` with
-`elab`, then `test` with `formal`, then `mutants` with `coverage`. `make test`
-collects the code coverage that `make coverage` checks. It prints the
-processor time it used. On eight cores the run of this release took 36
-minutes of wall time (2,150 s) and 256 minutes of processor time: `lint`
-14 s and `elab` 84 s together, `test` 1,047 s with `formal` 172 s beside it,
-and `mutants` 1,007 s with `coverage` 25 s. On two cores it would need
-about 128 minutes, beyond the 120 minutes at which CI stops. Every
-target ends with a line `N passed, N failed`.
+installs OpenOCD, Icarus Verilog, ccache and other Debian packages that are
+missing, and starts every target of that command at once, in lanes that
+share the cores: `mutants`, `test` followed by `coverage`, `formal`, `elab`
+and `lint`. `make test` collects the code coverage that `make coverage`
+checks. At the end `.ci/run` prints the processor time of all targets in
+minutes and the wall time. Every target ends with a line `N passed, N failed`.
+
+The previous release took 36 minutes of wall time and 256 minutes of
+processor time on eight cores, in three waves (`lint` 14 s with `elab` 84 s,
+`test` 1,047 s with `formal` 172 s, `mutants` 1,007 s with `coverage` 25 s).
+The changes since then were timed target by target, not as a whole run, so
+the following figures are estimates for eight cores with an empty ccache:
+about 27 minutes of wall time and 145 to 175 minutes of processor time, of
+which `test` takes about 100, `mutants` about 45 and `formal` about 10. The
+mutant rows save most, because each copy compiles only the files that its
+fault changes, and the unit, slice and sample builds compile at `-O1`
+(`SIM_OPT`), which took the fabric testbench 73 s of processor time where
+Verilator's default `-Os` took 183 s. A later run that keeps the cache in
+`build/ccache` takes less.
 
 | Target | What it runs |
 |---|---|
@@ -199,7 +208,7 @@ coverage at `-O1`, each C++ file alone and without a precompiled header, and
 through ccache (cache in `build/ccache`), so a row compiles only the files
 that its fault changes. Rows and proofs start longest first.
 
-| Verdict (`make mutants`, 8 jobs, 1,007 s) | Rows |
+| Verdict (`make mutants` of the previous release, 8 jobs) | Rows |
 |---|---|
 | Killed | 81 |
 | Proved equivalent with eqy (M22, M29, M37, M40, M48, M56, M65, M81, M108, M110) or sby (M78) | 11 |
