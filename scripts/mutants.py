@@ -137,9 +137,9 @@ def run_one(row, work, timeout):
         # The sby task proves on the mutated copy that the changed term decides nothing
         command = ["sby", "-f", "-d", "build/sby"] + test.split()[1:]
     else:
-        # Build without coverage at -O1, each C++ file alone and without the
-        # precompiled header, so ccache serves every file the row leaves
-        # unchanged. The make targets' own limits sit above the script's, so
+        # Build without coverage, at -O1 and the top level at -O0, each C++
+        # file alone and without the precompiled header, so ccache serves
+        # every file the row leaves unchanged. The make targets' own limits sit above the script's, so
         # that a hang is a time-out and never a kill, and the known-failing
         # lists are emptied, so that a failing test never counts as a kill.
         if shutil.which("ccache"):
@@ -148,7 +148,7 @@ def run_one(row, work, timeout):
                        CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
         limit = str(timeout + 120)
         command = ["make", "-C", copy, "--eval=.SECONDARY:", "COVERAGE=0", "TOP_PARALLEL=1",
-                   "TOP_OPT_FAST=-O1", "OPT_FAST=-O1", "OPT_SLOW=-O1", "OPT_GLOBAL=-O1",
+                   "TOP_OPT_FAST=-O0", "OPT_FAST=-O1", "OPT_SLOW=-O1", "OPT_GLOBAL=-O1",
                    "VK_PCH_I_FAST=", "VK_PCH_I_SLOW=", "SIM_FLAGS=--output-groups 0",
                    f"SLICE_TIMEOUT={limit}", f"TOP_TIMEOUT={limit}", f"TEST_TIMEOUT={limit}",
                    "TOP_KNOWN_FAILING=", "SLICE_KNOWN_FAILING=", "SLICE_UNITS_KNOWN_FAILING="] + \
