@@ -108,9 +108,12 @@ def run_one(row, work, timeout):
     """Apply one row to a copy of the tree and run its test or proof; return (verdict, detail, seconds)."""
     test, copy = row["test"], os.path.join(work, row["id"])
 
-    # A proof, and an unmutated run that builds its testbench from an empty
-    # cache, may take longer than a mutated run
-    timeout *= 2 if test.startswith(PROOF) else 1 if row["file"] else 6
+    # A proof, an unmutated run that builds its testbench from an empty cache
+    # and a top-level row that recompiles much of the top level take longer
+    if test.startswith(PROOF):
+        timeout *= 2
+    elif not row["file"] or test.startswith("test-top"):
+        timeout *= 3 if row["file"] else 6
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT, copy, ignore=lambda folder, names: [
         name for name in names if folder == ROOT and name in ("build", ".git")])
@@ -264,8 +267,8 @@ def main():
     run_cmd.add_argument("--only", default="", help="comma-separated rows to run, all if empty")
     run_cmd.add_argument("--proofs", action="store_true", help="run only the eqy and sby rows")
     run_cmd.add_argument("--timeout", type=int, default=420,
-                         help="wall-clock limit per mutated test row in seconds, twice that per proof and "
-                         "six times per unmutated run")
+                         help="wall-clock limit per mutated test row in seconds, three times that per "
+                         "top-level row, twice per proof and six times per unmutated run")
     run_cmd.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"),
                          help="folder for the mutated copies and logs")
     args = parser.parse_args()
