@@ -111,16 +111,25 @@ make lint elab test formal mutants coverage
 ```
 
 `.ci/run` installs galois and kyupy into a virtual environment under `build/`,
-installs OpenOCD, Icarus Verilog and other Debian packages that are missing,
-and runs that command in three waves that share the cores: `lint` with
-`elab`, then `test` with `formal`, then `mutants` with `coverage`. `make test`
-collects the code coverage that `make coverage` checks. It prints the
-processor time it used. On eight cores the run of this release took 36
-minutes of wall time (2,150 s) and 256 minutes of processor time: `lint`
-14 s and `elab` 84 s together, `test` 1,047 s with `formal` 172 s beside it,
-and `mutants` 1,007 s with `coverage` 25 s. On two cores it would need
-about 128 minutes, beyond the 120 minutes at which CI stops. Every
-target ends with a line `N passed, N failed`.
+installs OpenOCD, Icarus Verilog, ccache and other Debian packages that are
+missing, and starts every target of that command at once, in lanes that
+share the cores: `mutants`, `test` followed by `coverage`, `formal`, `elab`
+and `lint`. `make test` collects the code coverage that `make coverage`
+checks. At the end `.ci/run` prints the processor time of all targets in
+minutes and the wall time. Every target ends with a line `N passed, N failed`.
+
+The previous release took 36 minutes of wall time and 256 minutes of
+processor time on eight cores, in three waves (`lint` 14 s with `elab` 84 s,
+`test` 1,047 s with `formal` 172 s, `mutants` 1,007 s with `coverage` 25 s).
+The changes since then were timed target by target, not as a whole run, so
+the following figures are estimates for eight cores with an empty ccache:
+about 27 minutes of wall time and 145 to 175 minutes of processor time, of
+which `test` takes about 100, `mutants` about 45 and `formal` about 10. The
+mutant rows save most, because each copy compiles only the files that its
+fault changes, and the unit, slice and sample builds compile at `-O1`
+(`SIM_OPT`), which took the fabric testbench 73 s of processor time where
+Verilator's default `-Os` took 183 s. A later run that keeps the cache in
+`build/ccache` takes less.
 
 | Target | What it runs |
 |---|---|
@@ -187,15 +196,26 @@ of its covers. The formal build has two partitions of 32 chains of 4 flops
 `dv/mutants/mutants.tsv` has 94 rows, 61 in control logic and 33 in data
 paths: Access 23, common blocks 11, Diag 5, fabric 10, packages 2,
 scheduler 13, slice 28 and top level 2.
-`scripts/mutants.py draw` draws the lines per RTL file with `shuf` and picks
-each fault from a fixed list of operators, logging every line it passes over
-to `dv/mutants/draws.tsv`. Rows whose line disappeared are kept in
-`dv/mutants/retired.tsv`. Top-level, fabric and slice-wiring rows run against
-a top-level test of the small build, and the others against their unit or
-slice test. A row whose test column names an `eqy` configuration is proved
+The lines were drawn per RTL file with `shuf`, each fault taken from a fixed
+list of operators, and `dv/mutants/draws.tsv` records every line drawn and
+what became of it. Rows whose line disappeared are kept in
+`dv/mutants/retired.tsv`, so that their ids are never reused.
+`scripts/mutants.py check` places every row on the current tree, and
+`check --update` records moved lines and retires rows whose line is gone.
+Rows in the top-level wiring, M84 and M111 run against a top-level test of
+the small build, and the others against the unit or slice test that kills
+them fastest. A row whose test column names an `eqy` configuration is proved
 equivalent with eqy, and M78's row runs an `sby` proof on the mutated copy.
 
-| Verdict (`make mutants`, 8 jobs, 1,007 s) | Rows |
+`scripts/mutants.py run` runs each test once unmutated, then every row of
+that test on its own copy of the repository. The copies build without
+coverage, at `-O1` and the top level at `-O0`, each C++ file alone and
+without a precompiled header, and through ccache (cache in `build/ccache`),
+so a row compiles only the files that its fault changes. Unmutated runs that
+share a build run one after another, so that only the first compiles it, and
+rows and proofs start longest first.
+
+| Verdict (`make mutants` of the previous release, 8 jobs) | Rows |
 |---|---|
 | Killed | 81 |
 | Proved equivalent with eqy (M22, M29, M37, M40, M48, M56, M65, M81, M108, M110) or sby (M78) | 11 |
@@ -259,8 +279,10 @@ must come from a flop the same way. The ports that leave the subsystem
 (APB, TAP, `por_n`, the safety-manager port with `irq`, the ATE groups and
 `phase_ref`) are listed and not checked, because they meet the SoC rather
 than a neighbouring block, so no path is shared across a cut there, and the
-port budget of the block's SDC times them. `make pnr-report` repeats the
-check on the routed netlists.
+port budget of the block's SDC times them. OpenSTA traces the cone of every
+port bit for the check (`scripts/pnr_ports.tcl`), and a cell that no liberty
+file describes fails it. `make pnr-report` repeats the check on the routed
+netlists.
 
 Every block has its own `config.mk` and SDC under `syn/<build>/<block>/`,
 beside the config of its parent in `syn/<build>/`. The configs share
