@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Mutant table: check that every row finds its line, and run each row against its test or proof."""
+"""Mutant table: draw one-line RTL faults, check that every row finds its line, and run each row."""
 
 import argparse
+import collections
 import glob
 import os
 import re
@@ -14,8 +15,39 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 RETIRED = os.path.join(ROOT, "dv", "mutants", "retired.tsv")
+DRAWS = os.path.join(ROOT, "dv", "mutants", "draws.tsv")
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "fault", "old", "new", "test", "anchor"]
 PROOF = ("eqy ", "sby ")
+
+# Fixed random source of every draw
+SEED = "bloemhof"
+
+# Fastest test that should catch a fault in each file, first match wins
+TOP_TEST = "test-top TOP_BUILDS=small TOP_TEST=bist_e2e"
+FILE_TESTS = [("rtl/access/", "test-access-small")] + [
+    (f"rtl/common/blh_{name}.sv", f"test-common COMMON_TESTS=blh_{name}_tb")
+    for name in ("fifo", "pipe", "ram_1p", "reset_ctrl", "rr_arb", "reset_sync")] + [
+    ("rtl/common/blh_sync", "test-part-seq-small"),
+    ("rtl/diag/", "test-diag-small"),
+    ("rtl/fabric/blh_fabric_record.sv", "test-diag-record-small"),
+    ("rtl/fabric/", "test-fabric-small"),
+    ("rtl/sched/", "test-sched-small"),
+    ("rtl/slice/blh_part_", "test-part-seq-small")] + [
+    (f"rtl/slice/blh_{name}.sv", f"test-slice-units-small-blh_{name}_tb")
+    for name in ("prpg", "compactor", "clk_ctrl")] + [
+    ("rtl/slice/blh_decomp.sv", "test-slice-units-small-blh_slice_ate_tb"),
+    ("rtl/slice/blh_slice.sv", TOP_TEST),
+    ("rtl/slice/", "test-slice SLICE_BUILDS=small SLICE_TEST=bist_runs"),
+    ("rtl/", TOP_TEST),
+]
+
+# Line patterns a draw reads
+HANDSHAKE = re.compile(r"valid|ready|ack|grant|credit|full|empty|pop|push|take|fire|done|req")
+CONTROL = re.compile(r"state|valid|ready|req|ack|start|done|abort|hold|grant|credit|busy|if \(|case|stall|pending")
+RESET_IF = re.compile(r"if \(!\w*(rst|por)_n\w*\)")
+TERM = r"!?~?[A-Za-z_]\w*(?:\[[^\[\]]*\])*(?:\.[A-Za-z_]\w*(?:\[[^\[\]]*\])*)*"
+SKIP = re.compile(r"^\s*(//|import|export|module|endmodule|input|output|parameter|localparam|typedef|"
+                  r"logic|int |genvar|end\b(?! else)|`|\)|always|initial|assert|cover|assume|\$)")
 
 # Simulator each test target builds, to tell a build error from a kill, and
 # the seconds a run of it takes, to start the longest first
@@ -84,6 +116,139 @@ def place_row(row, root):
     return status, path, found[0]
 
 
+def anchor_for(lines, index):
+    """Nearest unique line above index with no copy of its text between, or empty."""
+    old = lines[index].strip()
+    if sum(text.strip() == old for text in lines) == 1:
+        return ""
+    for above in range(index - 1, -1, -1):
+        text = lines[above].strip()
+        if text == old:
+            return ""
+        if text and not text.startswith("//") and sum(other.strip() == text for other in lines) == 1:
+            return text
+    return ""
+
+
+def swap(name, pattern, replacement, fault, when=lambda text, block: True):
+    def apply(text, block):
+        match = re.search(pattern, text)
+        if not match or not when(text, block):
+            return None
+        return text[:match.start()] + match.expand(replacement) + text[match.end():], fault
+    return name, apply
+
+
+def drop_handshake(text, block):
+    terms = [match for match in re.finditer(r"\s*&&?\s*(" + TERM + r")(?=\s*(\)|;|&|\|\||\?|$))", text)
+             if HANDSHAKE.search(match.group(1))]
+    if not terms:
+        return None
+    match = terms[-1]
+    return text[:match.start()] + text[match.end():], f"transfer no longer waits for {match.group(1)}"
+
+
+# Fault operators in a fixed order; a line takes the one with the fewest rows
+CONDITION = r"\bif \((.*)\) begin"
+compare = lambda text, block: re.search(r"count|limit|timeout|cycle|len|depth|wait|index|credit|level|left", text)
+OPERATORS = [
+    swap("negate-condition", CONDITION, r"if (!(\1)) begin", "condition inverted",
+         lambda text, block: not RESET_IF.search(text)),
+    swap("drop-enable", CONDITION, "if (1'b1) begin", "flop loads without its enable",
+         lambda text, block: block == "ff" and not RESET_IF.search(text)),
+    swap("reset-value", r"(<=\s*\w*)'0;|(<=\s*)1'b0;", r"\1\2'1;", "flop resets to all ones",
+         lambda text, block: block == "reset"),
+    swap("reset-value", r"(<=\s*\w*)'1;|(<=\s*)1'b1;", r"\1\2'0;", "flop resets to zero",
+         lambda text, block: block == "reset"),
+    swap("eq-to-ne", r"==", "!=", "equality test inverted"),
+    swap("and-to-or", r"&&", "||", "both conditions made either"),
+    swap("or-to-and", r"\|\|", "&&", "either condition made both"),
+    swap("bitand-to-bitor", r"(?<=[\w\])]) & (?=[\w~(!])", " | ", "bitwise AND made OR"),
+    swap("zero-to-one", r"\b1'b0\b", "1'b1", "constant zero made one",
+         lambda text, block: block != "reset"),
+    swap("bound-off-by-one", r"(?<![<=!])<(?![<=])", "<=", "bound off by one (< made <=)", compare),
+    swap("bound-off-by-one", r">=", ">", "bound off by one (>= made >)", compare),
+    ("drop-handshake", drop_handshake),
+]
+
+
+def rtl_files():
+    return sorted(os.path.relpath(path, ROOT)
+                  for path in glob.glob(os.path.join(ROOT, "rtl", "**", "*.sv"), recursive=True)
+                  if not re.search(r"^rtl/(chk|build)/|_?pkg\.sv$", os.path.relpath(path, ROOT)))
+
+
+def blocks(lines):
+    """Label each line reset, ff, check or logic by the block around it."""
+    labels, block, reset_indent, in_check = [], "logic", None, False
+    for text in lines:
+        indent = len(text) - len(text.lstrip())
+        if re.match(r"\s*(always_ff|always_comb|always_latch|assign|function)\b", text):
+            block = "ff" if "always_ff" in text else "logic"
+        if re.search(r"`ifndef SYNTHESIS|`ifdef FORMAL", text):
+            in_check = True
+        elif "`endif" in text:
+            in_check = False
+        if reset_indent is not None and indent <= reset_indent and text.strip().startswith("end"):
+            reset_indent = None
+        labels.append("check" if in_check else "reset" if reset_indent is not None else block)
+        if RESET_IF.search(text):
+            reset_indent = indent
+    return labels
+
+
+def draw(places):
+    """Add rows to each place, a file or folder, drawing its lines with shuf."""
+    table, retired = read_rows(TABLE), read_rows(RETIRED)
+    taken = {(row["file"], row["old"]) for row in table + retired}
+    used = collections.Counter(row["operator"] for row in table)
+    number = max(int(row["id"][1:]) for row in table + retired)
+    added, log = [], []
+    for place, count in places.items():
+        want = count
+        for path in (path for path in rtl_files() if path == place or path.startswith(place.rstrip("/") + "/")):
+            lines = open(os.path.join(ROOT, path)).read().splitlines()
+            labels = blocks(lines)
+            order = subprocess.run(["bash", "-c", f"shuf -i 1-{len(lines)} --random-source=<(yes {SEED})"],
+                                   capture_output=True, text=True, check=True).stdout.split()
+            for line in map(int, order):
+                text, block = lines[line - 1], labels[line - 1]
+                if want == 0:
+                    break
+                if not text.strip() or SKIP.match(text) or (path, text.strip()) in taken:
+                    continue
+                found = [(used.get(name, 0), rank, name, *result)
+                         for rank, (name, apply) in enumerate(OPERATORS)
+                         if block != "check" and not re.search(r"\bfor \(|\$\w+\(|unused|if \([^a-z]*\)", text)
+                         for result in [apply(text, block)] if result]
+                if not found:
+                    log.append((path, line, "passed over", "no operator gives a plausible fault", text.strip()))
+                    continue
+                _, _, operator, new, fault = min(found)
+                number, want = number + 1, want - 1
+                used[operator] += 1
+                taken.add((path, text.strip()))
+                test = next(test for prefix, test in FILE_TESTS if path.startswith(prefix))
+                row = {"id": f"M{number:02d}", "unit": path.split("/")[1], "file": path, "line": str(line),
+                       "class": "control" if CONTROL.search(text) else "data", "operator": operator,
+                       "fault": fault, "old": text.strip(), "new": new.strip(), "test": test,
+                       "anchor": anchor_for(lines, line - 1)}
+                added.append(row)
+                log.append((path, line, row["id"], f"{operator}: {fault}", text.strip()))
+                print(f"{row['id']}: {path}:{line} {operator}, {row['old']}", flush=True)
+        if want:
+            print(f"{place}: {want} of {count} rows not found", flush=True)
+    with open(TABLE, "a") as handle:
+        for row in added:
+            handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
+    with open(DRAWS, "a") as handle:
+        for entry in log:
+            handle.write("\t".join([f"{time.strftime('%Y-%m-%d')} shuf --random-source=<(yes {SEED})"]
+                                   + [str(item) for item in entry]) + "\n")
+    print(f"drew {len(added)} rows into {os.path.relpath(TABLE, ROOT)}")
+    return 0 if len(added) == sum(places.values()) else 1
+
+
 def check(update):
     """Place every row on the current tree; with update, record moved lines and retire gone rows."""
     table, counts = read_rows(TABLE), {}
@@ -101,6 +266,14 @@ def check(update):
             for row in (row for row in table if row["status"] == "gone"):
                 handle.write("\t".join([row.get(column, "") for column in COLUMNS[:-1]] + ["line gone"]) + "\n")
         write_table([row for row in table if row["status"] != "gone"])
+
+        # Draw a replacement for each gone row, from its folder if its file is gone too
+        places = {}
+        for row in (row for row in table if row["status"] == "gone"):
+            place = row["file"] if os.path.exists(os.path.join(ROOT, row["file"])) else os.path.dirname(row["file"])
+            places[place] = places.get(place, 0) + 1
+        if places:
+            draw(places)
     return 1 if counts.get("ambiguous") or (counts.get("gone") and not update) else 0
 
 
@@ -256,8 +429,15 @@ def run(jobs, known, only, work, timeout):
 
 
 def main():
+    global TABLE, RETIRED, DRAWS
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", default=TABLE,
+                        help="mutant table, with the retired list and draw log beside it")
     sub = parser.add_subparsers(dest="command", required=True)
+    draw_cmd = sub.add_parser("draw")
+    draw_cmd.add_argument("--file", action="append", default=[],
+                          help="RTL file or folder to add rows to, every RTL file if none")
+    draw_cmd.add_argument("--count", type=int, default=1, help="rows to add to each file or folder")
     check_cmd = sub.add_parser("check")
     check_cmd.add_argument("--update", action="store_true",
                            help="write moved lines and anchors, and retire gone rows")
@@ -272,6 +452,11 @@ def main():
     run_cmd.add_argument("--work", default=os.path.join(ROOT, "build", "mutants"),
                          help="folder for the mutated copies and logs")
     args = parser.parse_args()
+    folder = os.path.dirname(os.path.abspath(args.table))
+    TABLE, RETIRED, DRAWS = (os.path.abspath(args.table), os.path.join(folder, "retired.tsv"),
+                             os.path.join(folder, "draws.tsv"))
+    if args.command == "draw":
+        return draw({place: args.count for place in args.file or rtl_files()})
     if args.command == "check":
         return check(args.update)
     split = lambda text: {item.strip() for item in text.split(",") if item.strip()}

@@ -196,12 +196,16 @@ of its covers. The formal build has two partitions of 32 chains of 4 flops
 `dv/mutants/mutants.tsv` has 94 rows, 61 in control logic and 33 in data
 paths: Access 23, common blocks 11, Diag 5, fabric 10, packages 2,
 scheduler 13, slice 28 and top level 2.
-The lines were drawn per RTL file with `shuf`, each fault taken from a fixed
-list of operators, and `dv/mutants/draws.tsv` records every line drawn and
-what became of it. Rows whose line disappeared are kept in
-`dv/mutants/retired.tsv`, so that their ids are never reused.
+The lines were drawn per RTL file with `shuf` and a fixed random source,
+each fault taken from a fixed list of operators.
+`scripts/mutants.py draw --file rtl/x.sv --count N` adds N rows to a file or
+folder in the same way, skipping lines already in the table, and
+`dv/mutants/draws.tsv` records every line drawn and what became of it.
+Rows whose line disappeared are kept in `dv/mutants/retired.tsv`, so that
+their ids are never reused.
 `scripts/mutants.py check` places every row on the current tree, and
-`check --update` records moved lines and retires rows whose line is gone.
+`check --update` records moved lines, retires rows whose line is gone and
+draws a replacement for each.
 Rows in the top-level wiring, M84 and M111 run against a top-level test of
 the small build, and the others against the unit or slice test that kills
 them fastest. A row whose test column names an `eqy` configuration is proved
