@@ -163,6 +163,14 @@ def report_synth(work, target, flow_home):
     return problems + check_ports(netlist, target, flow_home)
 
 
+def hold_buffers(log_dir):
+    """Count the hold buffers that timing repair inserted in clock tree synthesis."""
+    log = log_dir / "4_1_cts.log"
+    if not log.is_file():
+        raise ReportError(f"{log} is missing")
+    return sum(int(count) for count in re.findall(r"Inserted (\d+) hold buffers", log.read_text()))
+
+
 def report_block(work, target, flow_home):
     """Print the summary of one routed block and check its timing, DRC and routing."""
     design, clocks, central = BLOCKS[target]
@@ -174,6 +182,7 @@ def report_block(work, target, flow_home):
     print(f"  cells {int(summary['cells'])} (macros {int(summary['macros'])}), "
           f"area {summary['area']:.1f} um2, utilization {summary['utilization']:.1f}%, "
           f"DRC {drc}, unrouted {int(summary['unrouted'])}")
+    print(f"  hold buffers after CTS {hold_buffers(base('logs'))}")
     print(f"  {'corner':6} {'clock':5} {'setup WNS':>10} {'setup TNS':>10} {'hold WNS':>10} {'hold TNS':>10}")
     for corner in CORNERS:
         for clock in sorted({key[1] for key in summary["timing"] if key[0] == corner}):
