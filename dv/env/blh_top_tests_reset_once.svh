@@ -46,7 +46,9 @@ localparam int ONCE_QUIESCE_TIMEOUT = 40;
 localparam int ONCE_RESET_TIMEOUT = 40;
 localparam int ONCE_TRACE_LIMIT = 20_000;
 localparam int ONCE_END_LIMIT = 4000;
-localparam int ONCE_QUIET_CYCLES = 100;
+localparam int ONCE_QUIET_CYCLES = 40;
+localparam int ONCE_ZERO_RESET_OFFSET = 'h14;
+localparam int ONCE_BUDGET_VALUE = 200;
 localparam int ONCE_LONG_PULSE = 12;
 
 // Edges of the warm reset, numbered from the first that samples rst_n low:
@@ -148,15 +150,23 @@ function void once_handshakes(int unsigned kind, bit reset_stuck);
   env.part_vif.knobs[ONCE_PART] = knobs;
 endfunction
 
-// Program what a warm reset cleared
-task once_program(int unsigned kind);
+// Program what a warm reset cleared. The interval table survives the reset,
+// and the window words from ATE on reset to 0, so only the others are written.
+task once_program(int unsigned kind, bit with_table);
   int unsigned p = ONCE_PART;
-  program_globals(200);
-  env.program_config(once_run);
-  env.program_table(once_run);
-  if (kind == ONCE_CRC) begin
-    env.apb.write(blh_top_regs::window(p, blh_top_regs::EXPECTED_CRC), ~once_run.expected_crc);
+  int unsigned offsets[$];
+  bit [31:0] crc = (kind == ONCE_CRC) ? ~once_run.expected_crc : once_run.expected_crc;
+  env.apb.write(blh_top_regs::BUDGET, ONCE_BUDGET_VALUE);
+  env.scoreboard.budget_write(ONCE_BUDGET_VALUE);
+  env.apb.write(blh_top_regs::part_cost(p), 32'h100 | env.scoreboard.cost[p]);
+  once_run.cfg.reg_offsets(offsets);
+  foreach (offsets[i]) begin
+    bit [31:0] word = once_run.cfg.reg_word(offsets[i]);
+    if (offsets[i] >= ONCE_ZERO_RESET_OFFSET && word == 0) continue;
+    env.apb.write(blh_top_regs::window(p, offsets[i]), word);
   end
+  if (with_table) foreach (once_run.entries[k]) env.write_entry(p, k, once_run.entries[k]);
+  env.apb.write(blh_top_regs::window(p, blh_top_regs::EXPECTED_CRC), crc);
   env.apb.write(blh_top_regs::QUIESCE_TIMEOUT, ONCE_QUIESCE_TIMEOUT);
   env.apb.write(blh_top_regs::RESET_TIMEOUT, ONCE_RESET_TIMEOUT);
 endtask
@@ -333,7 +343,7 @@ task once_reference(int unsigned kind, output longint done_offset);
   string what = {"reference ", once_kind_name(kind)};
   env.sm.dones.delete();
   env.sm.reports.delete();
-  once_program(kind);
+  once_program(kind, 1);
   once_start(kind, anchor);
   once_trace.delete();
   once_trace_port.delete();
@@ -421,7 +431,7 @@ task once_point(int unsigned kind, int offset, int unsigned width);
   blh_top_log::info($sformatf("%s: expect %s", what, once_outcome_name(outcome)));
   env.sm.dones.delete();
   env.sm.reports.delete();
-  once_program(kind);
+  once_program(kind, 0);
   once_start(kind, anchor);
   once_done_cycles.delete();
   once_done_results.delete();
@@ -509,6 +519,7 @@ task reset_end_once(int unsigned kinds[$]);
   watchdog_cycles = 4_000_000;
   env.apb.strict_waits = 0;
   env.sm.ready_percent = 100;
+  program_globals(ONCE_BUDGET_VALUE);
   foreach (kinds[i]) begin
     int unsigned kind = kinds[i];
     once_prepare(kind);
