@@ -5,8 +5,9 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was shown with a concrete
 failing case. The table gives the fix now in the design and the test or run
 that covers it. A second review of the plan added the cases R-01 to R-04,
-the review of the pipelined scan enable added DR-13 and DR-14, and the review
-of the physical implementation added DR-15 to DR-19.
+the review of the pipelined scan enable added DR-13 and DR-14, the review
+of the physical implementation added DR-15 to DR-19, and the review of the
+shadow window RAM added DR-20 and DR-21.
 
 .. list-table::
    :header-rows: 1
@@ -58,7 +59,7 @@ of the physical implementation added DR-15 to DR-19.
      - Every partition-facing output sits in the ``por_n`` guard. A warm
        reset freezes it and forces ``cg_en`` off for an out-of-service
        partition whose clamp is high. Recovery resumes the handshakes from the frozen state.
-     - ``warm_reset_states`` in ``make test-slice`` (every sequencer state and handshake phase) and the warm-reset sweep of ``make test-part-seq``. At the top level in both builds, ``reset_warm`` asserts ``rst_n`` with partitions in the capture window, mid-shift, the quiesce wait, recovery, a diagnosis rerun and the ``reset_done`` fall, while APB and TAP are busy. ``reset_warm_short``, ``reset_warm_snapshot``, ``reset_por`` and ``reset_trst`` cover a one-cycle ``rst_n``, ``rst_n`` during a snapshot, and each other reset alone. ``reset_warm_done`` asserts ``rst_n`` at every cycle from 20 before to 3 after a run's ``sm_done`` and checks that the run ends exactly once, with its own result or with RECOVERED. ``random_traffic`` (both builds, four seeds) asserts ``rst_n``, ``por_n`` and ``trst_n`` once each, alone, at a random moment of its traffic, reads over APB and TAP in the first cycle after each release, and follows every partition out of service to its RECOVERED end and report.
+     - ``warm_reset_states`` in ``make test-slice`` (every sequencer state and handshake phase) and the warm-reset sweep of ``make test-part-seq``. At the top level in both builds, ``reset_warm`` asserts ``rst_n`` with partitions in the capture window, mid-shift, the quiesce wait, recovery, a diagnosis rerun and the ``reset_done`` fall, while APB and TAP are busy. ``reset_warm_short``, ``reset_warm_snapshot``, ``reset_por`` and ``reset_trst`` cover a one-cycle ``rst_n``, ``rst_n`` during a snapshot, and each other reset alone. ``reset_warm_done`` asserts ``rst_n`` at every cycle from 20 before to 3 after a run's ``sm_done`` and checks that the run ends exactly once, with its own result or with RECOVERED. ``reset_end_sweep`` in ``make test-slice`` (both builds) asserts the internal reset at every cycle from a round trip before to a round trip plus eight after a run end leaves the sequencer, for every end the slice gives, with a one-cycle and a five-cycle reset, and checks that the end reaches ``sm_done`` exactly once or is dropped as the specification gives. ``reset_end_once`` and ``reset_end_once_faults`` in ``make test-top`` (both builds) do the same at the top level for PASS, FAIL, ABORTED, BUDGET, QUIESCE_TIMEOUT, RESET_TIMEOUT, RECOVERED, CRC and CONFIG ends, with a one-cycle and a twelve-cycle ``rst_n``. They place the internal reset from a port event of a reference run and the latency L from the sequencer to ``sm_done``, and check each end's one outcome, its ``sm_done`` cycle, its fault report and ``RESULT``. In every top-level test the safety-manager agent counts each ``sm_done`` and fault report against the requests and runs open for its partition, and fails on a second end or report, on a run or required report that never comes, and on a result code that the specification does not give. ``random_traffic`` (both builds, four seeds) asserts ``rst_n``, ``por_n`` and ``trst_n`` once each, alone, at a random moment of its traffic, reads over APB and TAP in the first cycle after each release, and follows every partition out of service to its RECOVERED end and report.
    * - DR-06
      - A reset-done timeout left a partition faulted, and a warm reset erased
        that. Recovery waited for ever, nothing reported it, and a new run was
@@ -79,9 +80,9 @@ of the physical implementation added DR-15 to DR-19.
      - With the fault-report stream stalled, a second failure of one
        partition overwrote or dropped the first report.
      - Medium
-     - A partition whose previous report has not been taken is not admitted
-       again.
-     - Fault ready held low over repeated failing runs in ``make test-sched``, ``make test-diag`` and the top-level test ``diag_multi``, which also holds it low in stretches while every partition fails. ``make test-diag`` also holds it low across a warm reset and checks that every report waiting at the reset arrives once afterwards. Fault ready held low for random stretches while failing, aborted and refused runs end, with every report matched once, in ``random_traffic`` in ``make test-top`` (both builds, four seeds).
+     - A partition whose previous report has not been taken is neither
+       admitted again nor recovered.
+     - Fault ready held low over repeated failing runs in ``make test-sched``, which also places a recover command at every cycle around a faulted end kept through a warm reset and checks that no recover goes out before that end's report has been taken. Also in ``make test-diag`` and the top-level test ``diag_multi``, which also holds it low in stretches while every partition fails. ``make test-diag`` also holds it low across a warm reset and checks that every report waiting at the reset arrives once afterwards. Fault ready held low for random stretches while failing, aborted and refused runs end, with every report matched once, in ``random_traffic`` in ``make test-top`` (both builds, four seeds).
    * - DR-09
      - Sixteen slices with short intervals each needed three table reads per
        interval through one port and stalled about 27 cycles per boundary.
@@ -188,7 +189,12 @@ of the physical implementation added DR-15 to DR-19.
        short (``make formal``). The gate-level run of ``reset_warm_short``
        passes on the synthesized small netlist (``make gls-synth-small``)
        and on the synthesized small top with its routed slice macros, and
-       has not run on the routed small top (``make gls-small``).
+       has not run on the routed small top (``make gls-small``). ``reset_warm_pulses``
+       in ``make test-top`` (both builds) gives ``rst_n`` pulses of 1, 2, 3,
+       5 and 20 cycles with partitions mid-shift, in a reset wait and in a
+       quiesce wait while APB and TAP are busy. It times the thaw by an APB
+       read held from the first frozen cycle, and reads over APB with exact
+       wait states in the first cycle after the thaw.
    * - DR-16
      - Boundary flops add two cycles to every round trip. After ``rst_n``, a
        safety-manager request in the first cycle after the release reaches a
@@ -213,7 +219,10 @@ of the physical implementation added DR-15 to DR-19.
        settled hold and as one chain, with a request arriving with the last
        write. It checks the shift activity at the partition ports against the
        budget every cycle, and that every ``COUNTED`` read includes each run
-       that kept shifting across it.
+       that kept shifting across it. ``reset_warm_pulses`` raises a
+       safety-manager request at the last edge before the internal reset
+       lifts, which must be lost, and one in the first cycle after the thaw,
+       which must end once, for pulses of 1 to 20 cycles.
    * - DR-17
      - Large central blocks are cut by size. A path from the fabric's
        prefetch arbiter into the active table's address mux takes 1.1 ns in
@@ -225,9 +234,9 @@ of the physical implementation added DR-15 to DR-19.
        through buffers only (``make synth-central-large`` on the synthesized
        netlists, ``make pnr-report`` on the routed ones). Every unit port
        between central units is now registered on both sides, and the
-       synthesized scheduler, Diag, fabric and Access blocks pass. Access is
-       still above the 50,000-cell limit and is not yet cut into smaller
-       blocks. No large block has been laid out.
+       synthesized scheduler, Diag, fabric and Access blocks pass. With its
+       windows in the shadow window RAM, Access has 18,113 cells, under the
+       50,000-cell limit. No large block has been laid out.
    * - DR-18
      - The slice was closed with one external budget and no minimum delay.
        Fabric-to-slice paths of 0.1 ns meet a capture clock delayed by the
@@ -252,3 +261,33 @@ of the physical implementation added DR-15 to DR-19.
      - ``scripts/pnr_report.py`` fails when a block holding Access reports
        no ``tck`` slack (``make pnr-report``). No block holding Access has
        been laid out yet.
+   * - DR-20
+     - A partial-strobe write to a chain-mask word, with ``rst_n`` asserting
+       during its read-modify-write. Flops cleared the window at reset, but
+       the RAM keeps a torn or stale word, and after ``por_n`` random bits.
+       The next snapshot sends the word unchecked, because the CRC covers
+       only the table, and the run fails with no visible cause.
+     - Medium
+     - A valid bit per window word in flops, cleared by both resets and set
+       by a write, gives every read path (APB, TAP, snapshot and the read of
+       a read-modify-write) the word's reset value until it is written. The
+       window port takes no new access from the guard freeze on, so no write
+       is in progress when the internal reset asserts.
+     - Top-level tests ``access_window_warm_reset`` and
+       ``access_window_reset_values`` in both builds, with
+       ``access_window_same_cycle``, ``access_window_rmw_snapshot``,
+       ``access_window_midrun`` and ``access_window_lock_rmw`` for the other
+       meetings on the window port. The Access unit test writes with partial
+       strobes across both resets and the freeze, and the Access checker
+       compares every window read with a mirror of the written words
+       (``make test-access``).
+   * - DR-21
+     - The plan sized central blocks up to 50,000 cells, above the
+       requirements' 40,000-cell line for routing a block whole.
+     - Low
+     - None. The 40,000-cell line decides that the large build is laid out
+       unit by unit, and a unit is the finest cut. Each unit block must route
+       whole within the machine's memory, which the 50,000-cell limit
+       reflects, and the README lists each block with its cell count.
+     - ``make synth-central-large`` prints each block's cells against the
+       limit.

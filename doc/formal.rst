@@ -81,19 +81,21 @@ Results
 Every task passed in the last full run of ``make formal FORMAL_JOBS=2``,
 which took 195 s of wall time while other jobs loaded the machine. The
 ``pat_drain`` harness was run alone with ``make formal FORMAL_HARNESS=pat_drain
-FORMAL_JOBS=2``.
+FORMAL_JOBS=2``, and so was ``abort_slice`` after its kept-end property was
+added. The ``access_snapshot`` and ``apb`` harnesses were run again after the
+windows moved into the shadow window RAM, one task at a time.
 
 ================ =========== ===== ====== ========
 Harness          Task        Depth Result Time
 ================ =========== ===== ====== ========
 abort_bound      prove       -     PASS   8 s
 abort_bound      cover       40    PASS   3 s
-abort_slice      prove       -     PASS   7 s
-abort_slice      cover       40    PASS   14 s
-access_snapshot  prove       4     PASS   9 s
-access_snapshot  cover       30    PASS   57 s
-apb              prove       6     PASS   11 s
-apb              cover       30    PASS   18 s
+abort_slice      prove       -     PASS   65 s
+abort_slice      cover       40    PASS   40 s
+access_snapshot  prove       4     PASS   24 s
+access_snapshot  cover       30    PASS   280 s
+apb              prove       6     PASS   14 s
+apb              cover       30    PASS   26 s
 fail_log         prove       4     PASS   2 s
 fail_log         cover       40    PASS   2 s
 fifo             prove       3     PASS   1 s
@@ -141,7 +143,8 @@ proofs follow in their own section.
      - Proved, PDR
      - ``make formal FORMAL_HARNESS=abort_bound``
    * - Engine stop, waits within their timeouts, run end reported, also a
-       run end kept through a warm reset
+       run end kept through a warm reset, and a kept end sent again exactly
+       when the reset cleared its first copy
      - ``blh_slice`` with ``blh_reset_ctrl``, timeouts 0 to 5, any partition
        index, formal build
      - Proved, PDR
@@ -150,7 +153,6 @@ proofs follow in their own section.
      - ``blh_slice`` with ``blh_reset_ctrl``, any partition index, formal
        build (``prove``) and small build (``prove_small``)
      - Proved, PDR
-     - 8 s and 9 s
      - ``make formal FORMAL_HARNESS=pat_drain``
 
 Every harness has a cover task, and each reached all of its covers.
@@ -161,7 +163,7 @@ Cover task      Depth Deepest cover reached
 part_isolation  30    step 15
 part_release    50    step 46
 abort_bound     40    step 28
-abort_slice     40    step 24
+abort_slice     40    step 25
 pat_drain       50    step 49
 =============== ===== =======================
 
@@ -293,6 +295,16 @@ ends in its timeout and the scheduler releases the run's cost. The covers
 show an abort in a capture window after the launch pulse was issued and
 before the capture pulse, a quiesce timeout and a reset timeout.
 
+``abort_slice`` also follows every run end from the sequencer towards
+``sm_done``. An end counts as cleared by a warm reset when the slice's warm
+reset asserts within ``RUN_END_LATENCY`` cycles of the end leaving the
+sequencer, or when the end is still pending in the release wait at the
+freeze. The proof shows that the sequencer sends a kept end again only after
+such a reset, always at the first step after the thaw when one was cleared,
+and never while it also starts a recovery of the same run. A recovery that a
+recover command or an earlier warm reset started after the end left is
+counted as its own run. The cover shows a RESET_TIMEOUT end sent again.
+
 Drain of the pattern sequencer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -370,7 +382,9 @@ last run of ``make formal``.
      - ``sched_budget``
    * - Active table entries and run words change only by the partition's own
        snapshot outside its run, the copy is the shadow as it stood at the
-       start, and prefetches return what the snapshot wrote
+       start, every run word is the one built from the partition's window
+       words as they stood at the start (reset values for words not written
+       since the reset), and prefetches return what the snapshot wrote
      - ``blh_access``, small build
      - Proved, k-induction of length 4
      - ``access_snapshot``
@@ -378,7 +392,10 @@ last run of ``make formal``.
        reset or while Access is frozen (one cycle after the reset controller,
        with the partition guards), ``PREADY`` is low in warm reset, and each
        transfer reaches the register file once and completes before the reset
-       asserts or after it, counted across warm resets
+       asserts or after it, counted across warm resets. The window RAM port
+       takes no new access from the second frozen cycle and none in warm
+       reset, and a read-modify-write's second cycle belongs to an APB write
+       taken before the freeze and completes with its ``PREADY``
      - ``blh_access`` with ``blh_reset_ctrl``, large build
      - Proved, k-induction of length 6
      - ``apb``
@@ -413,7 +430,10 @@ assertions that tie the harness's copy of the request to the port register
 in Access and to the snapshot engine. A request that is still held is never
 for a running partition, and a request for the partition under snapshot is
 the one the engine took, seen only in its capture cycle or its first two copy
-cycles. The table read credits held by the fabric, the entries of the request
+cycles. While the snapshot runs, the window row it reads holds still, and the
+run fields, expected CRC and carried bits that the engine keeps match the
+window words it has read so far. For the run fields this is written as: applying
+a word already read to the kept fields leaves them unchanged. The table read credits held by the fabric, the entries of the request
 queue, the port register and the credit flop always add up to
 ``TABLE_REQ_DEPTH``.
 
@@ -465,10 +485,26 @@ reset fails them.
      - ``blh_slice_reset_chk``
      - ``frozen_in_warm_reset``, ``freeze_leads_reset`` and
        ``freeze_trails_release``.
+   * - Kept run end
+     - ``blh_slice_reset_chk``
+     - ``end_resent_only_if_stopped``, ``stopped_end_resent``,
+       ``resent_end_unchanged`` (the checker also compares the resent
+       contents with the first copy) and ``no_recovery_after_resend``. The
+       checker follows the ends across the warm reset on ``por_n``.
+   * - Window RAM port
+     - ``blh_access_chk``
+     - ``window_idle_in_freeze``, ``window_merge_follows_read``,
+       ``window_merge_only_after_read``, ``window_merge_holds_port`` and
+       ``snapshot_window_port_own``. ``window_read_returns_last_write``
+       compares every window read with a mirror of the written words and
+       their reset values.
 
 Limits
 ------
 
+* The snapshot harness's check of every run word against the window words
+  at the start has no concurrent twin. The Access unit test compares the run
+  words of every snapshot with its model instead.
 * The isolation harness's check of snapshot words against the partition
   index has no concurrent twin, because ``blh_slice_chk`` is not bound to the
   index or the registered snapshot word.

@@ -63,13 +63,35 @@ Warm reset
 ~~~~~~~~~~
 
 ``rst_n`` may fall at any time relative to ``clk``, and ``clk`` must keep
-running while it is low. Its assertion is synchronized to ``clk`` (two
-cycles). The guard then freezes every partition-facing output, and two cycles
-later the internal warm reset asserts, in the central units and in every
-slice at once. On release, the internal reset of the central units lifts two
-to three cycles after ``rst_n`` rises. Each slice's own reset synchronizer
-releases the slice two cycles after that, and the guard unfreezes four
-cycles after the slice's release.
+running while it is low. Both of its edges are synchronized to ``clk``.
+Number the rising edges of ``clk`` from edge 1, the first at which ``rst_n``
+is sampled low, and let edge H be the first at which it is sampled high again
+(a pulse of w cycles has H = w + 1). With H' the larger of H and 4, the steps
+are:
+
+========================================================== ============
+Step                                                       After edge
+========================================================== ============
+The guard freezes every partition-facing output            3
+The internal warm reset asserts in every unit and slice    5
+The internal reset of the central units lifts              H' + 2
+Each slice's own reset synchronizer releases the slice     H' + 4
+The guard thaws                                            H' + 8
+========================================================== ============
+
+The sequence and its figures are the same in both builds. For a pulse of
+three cycles or more, H' is H, so the guard thaws at most 9 cycles after
+``rst_n`` rises. A shorter pulse is never lost. It runs the whole sequence
+as if ``rst_n`` had been low at edges 1 to 3, so the internal reset asserts
+after ``rst_n`` has risen, lasts one cycle at the central units, and the
+guard thaws after edge 12, which is 11 cycles after the rise for a
+one-cycle pulse and 10 for a two-cycle pulse. A pulse that no edge samples
+low may be missed, or taken as a one-cycle pulse.
+
+A pulse that begins before the guard has thawed from an earlier one keeps it
+frozen. The internal reset is asserted in at least one cycle between the new
+pulse's edges 1 and 6, counted as above, and the guard thaws no later than
+the table gives for the new pulse on its own.
 
 After ``por_n`` the guard stays frozen, and the internal reset asserted,
 until ``rst_n`` is high and the release steps above have run. During the
@@ -93,29 +115,11 @@ beat in the frozen cycles before the internal reset is the last one of that
 run. A fault report that has not been taken is kept through the reset and
 offered again after it (see `Fault reports`_).
 ``sm_test_req`` and ``sm_abort`` are not sampled while the internal warm
-reset is asserted. Counting as the first the first rising edge of ``clk`` at
-which ``rst_n`` is sampled high, the internal reset of the central units
-lifts after the third edge. A request or abort that is high only at the
-first three edges is therefore lost, and one that is high at the fourth edge
-is taken.
-
-Every run end gives ``sm_done`` exactly once, also when a warm reset meets
-it. A run end whose ``sm_done`` comes before the cycle in which the internal
-reset asserts shows there, with its fault report, and is not repeated. The
-guard keeps every other run end: an end whose ``sm_done`` would have come in
-that cycle or later, a RESET_TIMEOUT end included, and the end of a run still
-in its release wait (``quiesce_req`` low and ``quiesce_ack`` not yet seen
-low). After the reset the slice sends the kept end once, with its result and
-failing-interval bitmap, so ``sm_done`` comes 6 cycles (small build) or 7
-cycles (large build) after the guard unfreezes, and the fault report follows
-if the run was admitted and did not pass. A run in its release wait ends
-with the result it had at the freeze, and the ``quiesce_ack`` check of that
-release is skipped. Until the kept end has been sent, bit 4 of the
-partition's ``STATUS`` reads 1 and no run is admitted to it. A partition
-that is out of service and not faulted at the freeze ends its run with the
-recovery's RECOVERED end instead, as described next. A run that has not had
-its quiesce acknowledge at the freeze is dropped without ``sm_done``, as a
-request still pending in the scheduler is.
+reset is asserted, and a request or abort taken at edges 1 to 5 is cleared
+with the scheduler state before it takes effect. A request or abort that is
+high only at edges 1 to H' + 2 is therefore lost, and one that is high at
+edge H' + 3 is taken. For a pulse of three cycles or more, this is the
+fourth edge counting edge H as the first.
 
 After release, the partition sequencer of every out-of-service partition
 starts in recovery. Recovery never raises a request whose acknowledge is
@@ -131,6 +135,101 @@ before the warm reset stays faulted. While a partition is recovering or
 faulted, no run is admitted to it. Every other register, the scheduler state
 and the fail log return to their reset values. The interval tables and the
 waiting fault reports are kept.
+
+Run ends across a warm reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every run end reaches ``sm_done`` exactly once, or never when a warm reset
+drops the run. A fault report goes with its end. It reaches the report port
+exactly once when its end reaches ``sm_done``, and never when the end is
+dropped. No end or report is ever shown twice.
+
+The scheduler ends a run that never reached its partition: a request
+cancelled or refused for budget before admission, and an admitted run whose
+snapshot ends with CRC, CONFIG, ABORTED or BUDGET. The partition sequencer
+in the slice ends every run it started, and every recovery, with PASS, FAIL,
+ABORTED, BUDGET, QUIESCE_TIMEOUT, RESET_TIMEOUT, ACK_STUCK or RECOVERED.
+
+An end leaves the sequencer in cycle t and then passes the sequencer's done
+flop, the slice's output flop, the fabric stages and the input flop of Diag,
+whose output flop drives ``sm_done``. It shows at the slice's fabric port in
+cycle t + 2 and on ``sm_done`` in cycle t + L, where L =
+``FABRIC_ROUND_TRIP`` / 2 + ``UNIT_PORT_STAGES`` + 2 in ``blh_pkg``. The
+sequencer takes no step while the guard is frozen, so the last end that can
+leave it before a warm reset leaves in the first frozen cycle, the cycle
+after edge 3.
+
+===================================================== ========== ==========
+Figure                                                Large      Small
+===================================================== ========== ==========
+L, from the sequencer to ``sm_done``                  6 cycles   5 cycles
+From the slice's fabric port to ``sm_done`` (L - 2)   4 cycles   3 cycles
+Cycles t in which a leaving end is kept (L - 1)       5          4
+Last edge k of a kept end (L + 4)                     10         9
+Edge at which a kept end shows (H' + L + 10)          H' + 16    H' + 15
+===================================================== ========== ==========
+
+Let k be the edge, numbered as in `Warm reset`_, that ends the cycle in
+which ``sm_done`` of an end would have been high without the warm reset.
+With r the cycle after edge 5, in which the internal reset asserts, an end
+from the sequencer meets the reset as follows:
+
+* k of 5 or less (t no later than r - L - 1): ``sm_done`` shows in its own
+  cycle, before the internal reset, and its report enters its slot at edge
+  k and is kept through the reset. Neither is repeated.
+* k from 6 to L + 4 (t from r - L to r - 2): the reset clears the end on
+  its way, so the guard keeps it. After the thaw the slice sends it once with
+  its result and failing-interval bitmap, and ``sm_done`` is high in the
+  cycle that ends at edge H' + L + 10, which is L + 1 cycles after the first
+  cycle in which the guard is no longer frozen. Its report follows as for
+  any end.
+* k above L + 4: the end had not left the sequencer at the freeze, and the
+  run's state at the freeze decides, as given below.
+
+A run that is out of service at the freeze ends once through recovery, with
+RECOVERED, or with RESET_TIMEOUT if a reset wait of the recovery expires. A
+partition is out of service at the freeze when, in the first frozen cycle,
+its ``clamp`` is high, or ``clamp`` has fallen in the release and
+``quiesce_req`` is still high. The guard holds these values.
+A run in its release wait at the freeze (``quiesce_req`` low, waiting for
+the synchronized ``quiesce_ack`` to fall) is kept and sent once after the
+thaw as above, with the result that it had in the last cycle before the
+freeze, so an ACK_STUCK expiry that had not yet happened is skipped. Every
+other run is dropped without ``sm_done`` or report: a request pending or
+admitted in the scheduler, a run whose snapshot or start is under way, and a
+run in its quiesce wait.
+
+An end from the scheduler never passes the guard. It shows, with its
+report, when its ``sm_done`` comes at edge 5 or earlier, and is dropped with
+the run otherwise.
+
+This gives for each result:
+
+================ =========== ===========================================
+Result           From        End not yet left at the freeze
+================ =========== ===========================================
+PASS, FAIL       Sequencer   Release wait: kept. Out of service:
+                             recovery. Earlier: dropped
+ABORTED, BUDGET  Sequencer   Release wait: kept. Out of service:
+                             recovery. Earlier: dropped
+ABORTED, BUDGET  Scheduler   Dropped
+QUIESCE_TIMEOUT  Sequencer   Dropped (the run is in its quiesce wait)
+ACK_STUCK        Sequencer   Before the request: dropped. After the
+                             release: kept with the run's own result
+RESET_TIMEOUT    Sequencer   Recovery, which may end with RESET_TIMEOUT
+                             again
+RECOVERED        Sequencer   Release wait of the recovery: kept.
+                             Earlier: a new recovery
+CRC, CONFIG      Scheduler   Dropped
+================ =========== ===========================================
+
+A kept end is sent also when its partition is faulted, and the partition
+stays faulted. A RESET_TIMEOUT end that leaves the sequencer in the first
+frozen cycle counts as left, so the partition stays faulted after the reset
+and starts no recovery. A second warm reset that meets a kept end before it has been
+sent, or that meets its resent copy on the way, keeps it again by the same
+rules. ``por_n`` discards a kept end. Until the kept end has been sent, bit
+4 of the partition's ``STATUS`` reads 1 and no run is admitted to it.
 
 Slices and the round trip
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -637,8 +736,7 @@ report taken in the last cycle before the reset is not offered again. A
 report enters its slot in the cycle after its ``sm_done``, so a report is
 kept through the reset exactly when its ``sm_done`` showed before it, and
 the end of a run that the reset stopped earlier comes back with its report
-as described in `Warm reset`_. The
-partition stays ineligible for admission until its report has been taken,
+as described in `Run ends across a warm reset`_. The partition stays ineligible for admission until its report has been taken,
 through the reset as well. A partition with a waiting report is in service
 or faulted, and neither starts a recovery after the reset, so a kept report
 never meets a RECOVERED report of the same partition.
@@ -779,7 +877,9 @@ out-of-service partition before then, the bound restarts when the guard
 thaws. The run then ends through
 recovery with RECOVERED, and recovery raises ``reset_req`` within 64 cycles
 of the thaw unless ``reset_done`` is still high from before the reset.
-The thaw comes at most 9 cycles after ``rst_n`` rises (see `Warm reset`_).
+The thaw comes after edge H' + 8 of the warm reset, at most 9 cycles after
+``rst_n`` rises for a pulse of three cycles or more and 11 cycles for a
+one-cycle pulse (see `Warm reset`_).
 
 An abort from ``sm_abort`` reaches the slice's clock controller in the 4th
 cycle after the abort input in the small build and the 5th in the large
@@ -823,8 +923,11 @@ is RECOVERED when the exit completes, or RESET_TIMEOUT again. An abort that
 meets a reset-done expiry is dropped with the run, which ends with
 RESET_TIMEOUT, and it never carries over into a later recover. A recover for
 a partition that is not faulted has no effect. A recover waits until the
-partition's previous fault report has been taken. Every expiry releases the
-run's cost.
+partition's previous fault report has been taken. That includes the report
+of a run end that reaches the scheduler before the recover has gone out, in
+the same cycle as well, and of a RESET_TIMEOUT end kept through a warm reset,
+for which the recover waits while bit 4 of the partition's ``STATUS`` is
+set. Every expiry releases the run's cost.
 
 Snapshot
 --------
@@ -847,12 +950,16 @@ The snapshot ends with a configuration error when any of these holds:
   is not aligned to the count, or an owned group's ``ATE_OWNER`` does not name
   this partition with its enable set.
 
-A configuration error is reported ahead of a CRC error. While the snapshot
-copies, APB and TAP accesses to the table space (8000h and up, mapped or
-not) or to that partition's window wait (``PREADY`` low on APB). Every other
-access goes on. A write to a partition's window or table while it is running
-lands in the shadow copy and reaches its next run. The slice's run registers and its region of the active
-table change only through that partition's own snapshot.
+A configuration error is reported ahead of a CRC error. While a snapshot
+runs, APB and TAP accesses to the window space (1000h to 1FFFh, every
+partition, mapped or not) and to the table space (8000h and up, mapped or
+not) wait, with ``PREADY`` low on APB and the TAP access pending. Every other
+access goes on. A snapshot does not start while such an access is waiting or
+a read-modify-write holds the window port (see `Partition windows`_), so an
+access waits for one snapshot at most. A write to a partition's window or
+table while it is running lands in the shadow copy and reaches its next run.
+The slice's run registers and its region of the active table change only
+through that partition's own snapshot.
 
 Register access
 ---------------
@@ -860,7 +967,9 @@ Register access
 Both masters see one register space through one register-file port. The APB
 takes exactly two wait states for a read and one for a write (``PREADY`` high
 in the third and second access cycle), except while a snapshot holds the
-access off, after which the same waits apply.
+access off, after which the same waits apply. A held read has ``PREADY`` in
+access cycle 28 at the latest in the small build and 29 in the large build,
+and a held write one cycle earlier.
 
 A warm reset never splits a transfer. The register file takes no transfer
 from the cycle the guard freezes until it thaws, and a transfer is either
@@ -903,7 +1012,81 @@ registers both take effect. If the APB write sets the lock in that cycle, the
 TAP write is refused. Two table commits (writes to ``CONTROL``) in one cycle
 share the one shadow table port, so the TAP commit waits a cycle and lands
 after the APB commit. When both commit the same entry, the TAP's entry
-remains.
+remains. Two window writes in one cycle share the window port in the same
+way (see `Partition windows`_).
+
+Partition windows
+~~~~~~~~~~~~~~~~~
+
+The stored window words (``RUN_CTRL`` to ``EXPECTED_CRC``, ``CHAIN_MASK`` and
+``WEIGHT``) of every partition are held in a shadow window RAM with one port,
+which the APB, the TAP and the snapshot share. ``RESULT`` and ``STATUS`` are
+status and do not use the port. A window read and a window write with all
+four strobes take the port for the cycle in which the register file takes
+them. A window write with fewer strobes is a read-modify-write. It reads the
+word in the cycle it is taken and writes the merged word in the next, so the
+bytes it does not strobe keep their value, and it holds the port for both
+cycles. It keeps the one wait state of every write, and its ``PSLVERR`` and
+lock check are decided in the first cycle. A TAP write always has four
+strobes, so only APB writes are read-modify-writes. Window reads keep the two
+wait states of every read.
+
+Every window word reads its reset value after ``por_n`` and after ``rst_n``
+until it is written, from the first access after the reset and without an
+extra wait, and a snapshot copies the reset value of every word not written
+since the reset. This holds whatever the RAM held before the reset, because
+the RAM is not cleared. The window port takes no new access from the cycle
+the guard freezes, so no window write is in progress when the internal reset
+asserts.
+
+The outcome of each meeting on the window port:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - APB and TAP write window words in one cycle, APB with all four strobes
+     - The APB write lands in that cycle and the TAP write in the next. When
+       both write one word, the TAP's value remains.
+   * - APB with fewer strobes and TAP write window words in one cycle
+     - The APB read-modify-write holds the port for that cycle and the next,
+       and the TAP write lands in the cycle after. When both write one word,
+       the word ends with the TAP's value in all four bytes.
+   * - A TAP window access arrives during the second cycle of an APB
+       read-modify-write
+     - The TAP access waits one cycle, then reads or writes the merged word.
+   * - APB and TAP read window words in one cycle, or one reads and the
+       other writes
+     - APB goes first and the TAP access waits one cycle, as for every
+       register.
+   * - A read-modify-write and a snapshot start meet, for the same partition
+       or another
+     - A snapshot does not start while an access to the window or table
+       space waits or a read-modify-write holds the port. A window write whose
+       ``PREADY`` comes before the snapshot's hold-off is complete, both
+       cycles of a read-modify-write included, before the snapshot reads the
+       first window word, so that snapshot copies it. A write that the
+       snapshot holds off lands after it and reaches the next run.
+   * - ``rst_n`` asserts during a read-modify-write
+     - A read-modify-write taken before the guard freezes writes its merged
+       word in the next cycle, before the internal reset asserts, and
+       completes with ``PREADY`` as described above. The reset then returns
+       the word to its reset value. One that had not been taken is carried
+       out once after the thaw and merges into the reset value.
+   * - ``rst_n`` asserts during a snapshot's window reads
+     - The snapshot reads no further window word from the freeze on, sends
+       no response and its run is dropped. After the thaw every window word
+       reads its reset value until written, and the next snapshot of the
+       partition copies the reset values, with the CRC and legality checks
+       as for any snapshot.
+   * - The TAP sets the lock between the two cycles of an APB
+       read-modify-write, or in the cycle the APB write is taken
+     - The read-modify-write was taken before the lock, so it lands. The
+       lock refuses only writes taken after it is set. When an APB write of
+       a configuration word meets a TAP write of ``LOCK_KEY`` in one cycle,
+       the APB write is taken first and lands.
 
 Table words
 ~~~~~~~~~~~
@@ -1073,7 +1256,8 @@ Bits        Shifted in (update)                   Captured (status)
 
 A TAP write uses all four byte strobes. A TAP access that meets an APB
 access in one cycle waits one cycle, except when both are writes, which land
-together as described under `Register access`_. Error is set for the same
+together as described under `Register access`_, unless both are table commits
+or both are window writes (see `Partition windows`_). Error is set for the same
 cases that give ``PSLVERR`` on APB, and for any TAP write once the lock is set.
 
 Status reports core in reset from one ``clk`` cycle after the guard freezes

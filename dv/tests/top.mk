@@ -2,24 +2,27 @@
 
 include dv/coverage/coverage.mk
 
+TOP_TESTS_BIST := bist_e2e bist_wrong_golden bist_x_source dr01_top overhead sample_kyupy
+TOP_TESTS_CLOCK := cov_configs
 TOP_TESTS_DEPTH := depth_bist depth_overhead depth_abort depth_warm_reset depth_por sample_kyupy_depth2
-TOP_TESTS_ATE := ate_abort ate_groups ate_concurrent ate_random
+TOP_TESTS_ATE := ate_run ate_abort ate_groups ate_concurrent ate_random
 TOP_TESTS_DIAG := diag_rerun diag_log_full diag_multi dr09_boundaries
-TOP_TESTS_RANDOM := random_traffic_s1 random_traffic_s2 random_traffic_s3 random_traffic_s4
+TOP_TESTS_RESULTS := result_codes fault_interval_bits fault_intervals
+TOP_TESTS_RANDOM := invariants_random random_traffic_s1 random_traffic_s2 random_traffic_s3 \
+	random_traffic_s4
 TOP_TESTS_RESET := reset_por reset_warm reset_warm_faulted reset_trst reset_warm_short \
-	reset_warm_snapshot reset_warm_sm_inputs
-TOP_TESTS_TAP := tap_regs tap_trst_stop
-TOP_TESTS_COV := apb_tap_same_cycle tap_pause cov_configs abort_sweep quiesce_timeouts budget_held \
-	fault_intervals
-TOP_TESTS_DR16 := dr16_recover_admit dr16_budget_spacing
-TOP_TESTS_GAPS := result_codes fault_interval_bits source_priorities request_meets abort_reset_hold \
-	abort_reset_expiry abort_exit_sweep
-TOP_TESTS_ACCESS := abort_deadline reset_warm_report
-TOP_TESTS_WARM_DONE := reset_warm_done
-TOP_TESTS := bist_e2e bist_wrong_golden bist_x_source dr01_top overhead sample_kyupy ate_run \
-	tap_openocd invariants_random $(TOP_TESTS_DEPTH) $(TOP_TESTS_ATE) $(TOP_TESTS_DIAG) \
-	$(TOP_TESTS_RANDOM) $(TOP_TESTS_RESET) $(TOP_TESTS_TAP) $(TOP_TESTS_COV) $(TOP_TESTS_DR16) \
-	$(TOP_TESTS_ACCESS) $(TOP_TESTS_GAPS) $(TOP_TESTS_WARM_DONE)
+	reset_warm_snapshot reset_warm_sm_inputs reset_warm_done reset_warm_report dr16_recover_admit
+TOP_TESTS_ABORT := abort_sweep abort_deadline abort_reset_hold abort_reset_expiry abort_exit_sweep \
+	quiesce_timeouts
+TOP_TESTS_SCHED := request_meets source_priorities budget_held dr16_budget_spacing
+TOP_TESTS_TAP := tap_regs tap_trst_stop tap_openocd tap_pause
+TOP_TESTS_ACCESS := apb_tap_same_cycle access_window_same_cycle access_window_rmw_snapshot \
+	access_window_midrun access_window_warm_reset access_window_reset_values access_window_lock_rmw
+TOP_TESTS_RESET_ONCE := reset_end_once reset_end_once_faults reset_warm_pulses
+TOP_TESTS := $(TOP_TESTS_BIST) $(TOP_TESTS_CLOCK) $(TOP_TESTS_DEPTH) $(TOP_TESTS_ATE) \
+	$(TOP_TESTS_DIAG) $(TOP_TESTS_RESULTS) $(TOP_TESTS_RANDOM) $(TOP_TESTS_RESET) \
+	$(TOP_TESTS_ABORT) $(TOP_TESTS_SCHED) $(TOP_TESTS_TAP) $(TOP_TESTS_ACCESS) \
+	$(TOP_TESTS_RESET_ONCE)
 TOP_TEST ?= $(TOP_TESTS)
 
 # A test named <test>_s<N> for a test listed here runs with seed N
@@ -50,7 +53,14 @@ top_rtl = -f rtl/blh_lbist_$(1).f
 top_sample = -GSAMPLE_CORE=1 $(filter-out %_pkg.sv,$(wildcard dv/models/sample/*.sv))
 top_sample_pkg = dv/models/sample/blh_tb_sample_pkg.sv
 
-TOP_RUNS := $(foreach build,$(TOP_BUILDS),$(foreach test,$(TOP_TEST),top-$(test)-$(build)))
+# Tests that run longest, started first so that no core waits for them at the end
+TOP_LONG ?= random_traffic_s1 random_traffic_s2 random_traffic_s3 random_traffic_s4 \
+	invariants_random diag_log_full abort_sweep reset_warm_done request_meets \
+	dr16_budget_spacing abort_exit_sweep abort_reset_expiry dr16_recover_admit diag_multi
+top_ordered = $(foreach test,$(TOP_LONG),$(filter $(test),$(TOP_TEST))) $(filter-out $(TOP_LONG),$(TOP_TEST))
+
+# Runs of the large build first, because each run there takes longer
+TOP_RUNS := $(foreach test,$(top_ordered),$(foreach build,$(sort $(TOP_BUILDS)),top-$(test)-$(build)))
 
 .PHONY: test-top $(addprefix top-sim-,$(TOP_BUILDS)) $(TOP_RUNS)
 
@@ -59,7 +69,7 @@ $(addprefix top-sim-,$(TOP_BUILDS)): top-sim-%:
 	@echo "=== top testbench: build $*"
 	@mkdir -p $(TOP_OUT)/$*
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  --timescale 1ps/1ps --x-assign unique --x-initial unique -j $(TOP_JOBS) $(COVERAGE_TOP_FLAGS) \
+	  --timescale 1ps/1ps --x-assign unique --x-initial unique -j $(TOP_JOBS) $(COVERAGE_TOP_FLAGS) $(SIM_FLAGS) \
 	  -MAKEFLAGS "OPT_FAST=$(TOP_OPT_FAST) OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  $(call top_rtl,$*) -f rtl/blh_chk.f $(call top_sample_pkg,$*) $(call top_sample,$*) \
 	  -f dv/tb/blh_tb_top.f $(COVERAGE_SOURCES) $(COVERAGE_TOP_SOURCES) --top-module blh_tb_top --Mdir $(TOP_OUT)/$*/obj -o sim \
@@ -118,14 +128,15 @@ $(TOP_RUNS): top-%:
 	if [[ $$status -eq 0 ]]; then echo PASS > $$result; else echo FAIL > $$result; fi; \
 	echo "top $(TOP_NAME) ($(TOP_BUILD) build): $$(cat $$result)"
 
-# Build both builds, run every test and sum the verdicts
+# Each run waits only for the build and the expected captures it needs
+$(foreach build,$(TOP_BUILDS),$(eval $(filter %-$(build),$(TOP_RUNS)): top-sim-$(build)))
+$(foreach build,$(TOP_BUILDS),$(eval $(filter top-sample_kyupy%-$(build),$(TOP_RUNS)): \
+	$(TOP_OUT)/$(build)/sample_expected.cap))
+
+# Build both builds, run every test as soon as its build is done and sum the verdicts
 test-top:
 	@rm -f $(foreach build,$(TOP_BUILDS),$(TOP_OUT)/$(build)/*.result)
-	@$(MAKE) --no-print-directory -k -f $(firstword $(MAKEFILE_LIST)) -j 2 TOP_JOBS=1 \
-	  $(addprefix top-sim-,$(TOP_BUILDS)) || true; \
-	$(if $(filter sample_kyupy%,$(TOP_TEST)),$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
-	  $(foreach build,$(TOP_BUILDS),$(TOP_OUT)/$(build)/sample_expected.cap) || true;) \
-	$(MAKE) --no-print-directory -k -f $(firstword $(MAKEFILE_LIST)) -j $(TOP_PARALLEL) \
+	@$(MAKE) --no-print-directory -k -f $(firstword $(MAKEFILE_LIST)) -j $(TOP_PARALLEL) \
 	  --output-sync=target $(TOP_RUNS) || true; \
 	passed=0; failed=0; known=0; failures=""; known_failures=""; \
 	for build in $(TOP_BUILDS); do \

@@ -57,7 +57,7 @@ module blh_scheduler
   logic [P-1:0] end_reported;
   logic [REPORT_LAG-1:0][P-1:0] end_recent_q;
   logic [P-1:0] report_wait;
-  logic [P-1:0] admit_blocked;
+  logic [P-1:0] end_blocked;
   logic [P-1:0] end_grant;
   blh_run_end_t end_out_q;
 
@@ -111,24 +111,69 @@ module blh_scheduler
   logic [P-1:0] snap_end_go;
 
   // Register every port from another central unit before any logic. The
-  // status stage resets to guarded and recovering like the fabric stages.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      access_sched_cfg_q <= '0;
-      access_sched_cmd_q <= '0;
-      access_sched_snap_taken_q <= 1'b0;
-      access_sched_snap_rsp_q <= '0;
-      fabric_sched_status_q <= {P{SLICE_STATUS_RESET}};
-      diag_sched_report_pending_q <= '0;
-    end else begin
-      access_sched_cfg_q <= access_sched_cfg;
-      access_sched_cmd_q <= access_sched_cmd;
-      access_sched_snap_taken_q <= access_sched_snap_taken;
-      access_sched_snap_rsp_q <= access_sched_snap_rsp;
-      fabric_sched_status_q <= fabric_sched_status;
-      diag_sched_report_pending_q <= diag_sched_report_pending;
-    end
+  // status stages reset to guarded and recovering like the fabric stages.
+  blh_pipe #(
+      .STAGES(UNIT_PORT_STAGES),
+      .data_t(blh_sched_cfg_t)
+  ) u_cfg_pipe (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .pipe_in (access_sched_cfg),
+      .pipe_out(access_sched_cfg_q)
+  );
+
+  blh_pipe #(
+      .STAGES(UNIT_PORT_STAGES),
+      .data_t(blh_sw_cmd_t)
+  ) u_cmd_pipe (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .pipe_in (access_sched_cmd),
+      .pipe_out(access_sched_cmd_q)
+  );
+
+  blh_pipe #(
+      .STAGES(UNIT_PORT_STAGES),
+      .data_t(logic)
+  ) u_snap_taken_pipe (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .pipe_in (access_sched_snap_taken),
+      .pipe_out(access_sched_snap_taken_q)
+  );
+
+  blh_pipe #(
+      .STAGES(UNIT_PORT_STAGES),
+      .data_t(blh_snap_rsp_t)
+  ) u_snap_rsp_pipe (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .pipe_in (access_sched_snap_rsp),
+      .pipe_out(access_sched_snap_rsp_q)
+  );
+
+  for (genvar p = 0; p < P; p++) begin : g_status_pipe
+    blh_pipe #(
+        .STAGES     (UNIT_PORT_STAGES),
+        .data_t     (blh_slice_status_t),
+        .RESET_VALUE(SLICE_STATUS_RESET)
+    ) u_status_pipe (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .pipe_in (fabric_sched_status[p]),
+        .pipe_out(fabric_sched_status_q[p])
+    );
   end
+
+  blh_pipe #(
+      .STAGES(UNIT_PORT_STAGES),
+      .data_t(logic [P-1:0])
+  ) u_report_pending_pipe (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .pipe_in (diag_sched_report_pending),
+      .pipe_out(diag_sched_report_pending_q)
+  );
 
   // Take requests and keep the pending bits
   blh_sched_request u_request (
@@ -171,7 +216,7 @@ module blh_scheduler
       .release_q                (release_q),
       .cost_q                   (cost_q),
       .run_class_q              (run_class_q),
-      .end_busy                 (admit_blocked),
+      .end_busy                 (end_blocked),
       .run_end                  (run_end),
       .cost_effective           (cost_effective),
       .fits_q                   (fits_q),
@@ -249,7 +294,7 @@ module blh_scheduler
       for (int unsigned stage = 0; stage < REPORT_LAG; stage++) begin
         report_wait[p] = report_wait[p] || end_recent_q[stage][p];
       end
-      admit_blocked[p] = end_busy[p] || report_wait[p] || end_reported[p];
+      end_blocked[p] = end_busy[p] || report_wait[p] || end_reported[p];
     end
   end
 
@@ -277,7 +322,9 @@ module blh_scheduler
     end
   end
 
-  // Ask for budget abort of a held run that cannot come back
+  // Ask for budget abort of a held run that cannot come back. A recover waits
+  // while the slice still has to send a run end kept through a warm reset
+  // (guarded), and then for that end's report like for any other.
   always_comb begin
     for (int unsigned p = 0; p < P; p++) begin
       user_abort_go[p] = abort_now[p] && started_q[p] && !aborting_q[p] && !run_end[p];
@@ -285,7 +332,8 @@ module blh_scheduler
           !run_end[p] &&
           ((BUDGET_W'(cost_q[p]) > access_sched_cfg_q.budget) || hold_expired_q[p]);
       recover_go[p] = recover_wait_q[p] && fabric_sched_status_q[p].faulted &&
-          !diag_sched_report_pending_q[p] && !report_wait[p];
+          !fabric_sched_status_q[p].guarded && !diag_sched_report_pending_q[p] &&
+          !end_blocked[p];
     end
   end
 

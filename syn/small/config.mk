@@ -19,8 +19,3 @@ export DIE_AREA = 0 0 238 280
 export CORE_AREA = 2 2 236 278
 export MACRO_PLACEMENT_TCL = $(BLH_TOP_DIR)/macros.tcl
 export PLACE_DENSITY = 0.60
-
-# Read the slice as its port list only. The frontend gives a blackboxed
-# module's local parameters to its instances, and the macro's cell has no
-# parameters, so the slice source would stop the top's elaboration.
-export VERILOG_FILES := $(filter-out %/blh_slice.sv,$(VERILOG_FILES)) $(BLH_TOP_DIR)/blh_slice_macro.sv

@@ -48,9 +48,9 @@ through reset, while the other partitions keep running.
 - APB4 register port and an IEEE 1149.1 TAP with a register-access data
   register, sharing one register file. The ID register reads 424C0100h,
   release 1.0.
-- Shadow configuration bank and interval tables, a snapshot per run with a
-  CRC-32C check of the table, legality checks, a lock and a per-partition
-  update bit.
+- Shadow configuration windows in a one-port window RAM and shadow interval
+  tables, a snapshot per run with a CRC-32C check of the table, legality
+  checks, a lock and a per-partition update bit.
 - Run scheduler with safety-manager, software and timer requests, priorities
   and a shift-activity budget with holds, resumes and a hold limit.
 - Partition sequencer with quiesce, clamp, scan entry, exit reset and
@@ -80,8 +80,11 @@ through reset, while the other partitions keep running.
   credits.
 - A warm reset loses no transfer and no report. An APB transfer taken before
   the guard freezes completes, and any other waits and is carried out once
-  after the thaw. A run end met by the reset and a fault report not yet
-  taken are kept and sent after it.
+  after the thaw. Every run end reaches `sm_done` exactly once, or never
+  where the reset drops the run: an end that the reset clears on its way to
+  `sm_done` is kept by the guard and sent once after the thaw, and a fault
+  report not yet taken is offered again. An `rst_n` pulse shorter than three
+  cycles runs the whole reset sequence.
 
 `doc/interface.rst` specifies the ports, registers and protocols, and
 `sw/blh_regs.h` is the register header. `doc/design_review.rst` lists the
@@ -108,16 +111,25 @@ make lint elab test formal mutants coverage
 ```
 
 `.ci/run` installs galois and kyupy into a virtual environment under `build/`,
-installs OpenOCD, Icarus Verilog and other Debian packages that are missing,
-and runs that command in three waves that share the cores: `lint` with
-`elab`, then `test` with `formal`, then `mutants` with `coverage`. `make test`
-collects the code coverage that `make coverage` checks. It prints the
-processor time it used. On eight cores the run of this release took 36
-minutes of wall time (2,150 s) and 256 minutes of processor time: `lint`
-14 s and `elab` 84 s together, `test` 1,047 s with `formal` 172 s beside it,
-and `mutants` 1,007 s with `coverage` 25 s. On two cores it would need
-about 128 minutes, beyond the 120 minutes at which CI stops. Every
-target ends with a line `N passed, N failed`.
+installs OpenOCD, Icarus Verilog, ccache and other Debian packages that are
+missing, and starts every target of that command at once, in lanes that
+share the cores: `mutants`, `test` followed by `coverage`, `formal`, `elab`
+and `lint`. `make test` collects the code coverage that `make coverage`
+checks. At the end `.ci/run` prints the processor time of all targets in
+minutes and the wall time. Every target ends with a line `N passed, N failed`.
+
+The previous release took 36 minutes of wall time and 256 minutes of
+processor time on eight cores, in three waves (`lint` 14 s with `elab` 84 s,
+`test` 1,047 s with `formal` 172 s, `mutants` 1,007 s with `coverage` 25 s).
+The changes since then were timed target by target, not as a whole run, so
+the following figures are estimates for eight cores with an empty ccache:
+about 27 minutes of wall time and 145 to 175 minutes of processor time, of
+which `test` takes about 100, `mutants` about 45 and `formal` about 10. The
+mutant rows save most, because each copy compiles only the files that its
+fault changes, and the unit, slice and sample builds compile at `-O1`
+(`SIM_OPT`), which took the fabric testbench 73 s of processor time where
+Verilator's default `-Os` took 183 s. A later run that keeps the cache in
+`build/ccache` takes less.
 
 | Target | What it runs |
 |---|---|
@@ -132,6 +144,8 @@ target ends with a line `N passed, N failed`.
 
 A single test target runs alone, for example `make test-top TOP_TEST=bist_e2e
 TOP_BUILDS=small` or `make -f dv/slice/slice.mk test-slice SLICE_TEST=ate_run`.
+`make test` runs the scheduler unit test on seeds 1 and 2 in each build, and
+`make test-sched-large SCHED_SEED=5` runs one other seed.
 The rows of `dv/mutants/mutants.tsv` are deliberate test bugs. They are
 applied only to copies under `build/`, never to the RTL.
 
@@ -169,7 +183,7 @@ of its covers. The formal build has two partitions of 32 chains of 4 flops
 |---|---|---|
 | Partition isolation | slice with the reset controller, any constant partition index, formal build | proved, k-induction of length 20 |
 | Return to mission mode only through a complete reset handshake, freeze margins at the slice flops | slice with the reset controller, formal build | proved, PDR |
-| Bounded abort, handshake timeouts release the slot | sequencer, guard and reset control; whole slice with timeouts of 0 to 5 | proved, PDR |
+| Bounded abort, handshake timeouts release the slot, a kept run end sent again exactly when a warm reset cleared it | sequencer, guard and reset control; whole slice with timeouts of 0 to 5 | proved, PDR |
 | No MISR result in flight when the pattern sequencer drains | slice with the reset controller, formal and small builds | proved, PDR |
 | Budget, running sums, release after a trusted stopped report | scheduler, small build | proved, k-induction of length 6 |
 | Snapshot atomicity | Access, small build | proved, k-induction of length 4 |
@@ -182,15 +196,30 @@ of its covers. The formal build has two partitions of 32 chains of 4 flops
 `dv/mutants/mutants.tsv` has 94 rows, 61 in control logic and 33 in data
 paths: Access 23, common blocks 11, Diag 5, fabric 10, packages 2,
 scheduler 13, slice 28 and top level 2.
-`scripts/mutants.py draw` draws the lines per RTL file with `shuf` and picks
-each fault from a fixed list of operators, logging every line it passes over
-to `dv/mutants/draws.tsv`. Rows whose line disappeared are kept in
-`dv/mutants/retired.tsv`. Top-level, fabric and slice-wiring rows run against
-a top-level test of the small build, and the others against their unit or
-slice test. A row whose test column names an `eqy` configuration is proved
+The lines were drawn per RTL file with `shuf` and a fixed random source,
+each fault taken from a fixed list of operators.
+`scripts/mutants.py draw --file rtl/x.sv --count N` adds N rows to a file or
+folder in the same way, skipping lines already in the table, and
+`dv/mutants/draws.tsv` records every line drawn and what became of it.
+Rows whose line disappeared are kept in `dv/mutants/retired.tsv`, so that
+their ids are never reused.
+`scripts/mutants.py check` places every row on the current tree, and
+`check --update` records moved lines, retires rows whose line is gone and
+draws a replacement for each.
+Rows in the top-level wiring, M84 and M111 run against a top-level test of
+the small build, and the others against the unit or slice test that kills
+them fastest. A row whose test column names an `eqy` configuration is proved
 equivalent with eqy, and M78's row runs an `sby` proof on the mutated copy.
 
-| Verdict (`make mutants`, 8 jobs, 1,007 s) | Rows |
+`scripts/mutants.py run` runs each test once unmutated, then every row of
+that test on its own copy of the repository. The copies build without
+coverage, at `-O1` and the top level at `-O0`, each C++ file alone and
+without a precompiled header, and through ccache (cache in `build/ccache`),
+so a row compiles only the files that its fault changes. Unmutated runs that
+share a build run one after another, so that only the first compiles it, and
+rows and proofs start longest first.
+
+| Verdict (`make mutants` of the previous release, 8 jobs) | Rows |
 |---|---|
 | Killed | 81 |
 | Proved equivalent with eqy (M22, M29, M37, M40, M48, M56, M65, M81, M108, M110) or sby (M78) | 11 |
@@ -254,8 +283,10 @@ must come from a flop the same way. The ports that leave the subsystem
 (APB, TAP, `por_n`, the safety-manager port with `irq`, the ATE groups and
 `phase_ref`) are listed and not checked, because they meet the SoC rather
 than a neighbouring block, so no path is shared across a cut there, and the
-port budget of the block's SDC times them. `make pnr-report` repeats the
-check on the routed netlists.
+port budget of the block's SDC times them. OpenSTA traces the cone of every
+port bit for the check (`scripts/pnr_ports.tcl`), and a cell that no liberty
+file describes fails it. `make pnr-report` repeats the check on the routed
+netlists.
 
 Every block has its own `config.mk` and SDC under `syn/<build>/<block>/`,
 beside the config of its parent in `syn/<build>/`. The configs share
@@ -278,10 +309,10 @@ its fabric pins to a 70 um band for the central units between the rows and
 to a 30 um channel between the columns, and its partition pins to the die
 edge, 10 um away. The two table RAMs of Access sit at the ends of the band.
 Clock tree synthesis balances the top's tree against each slice's internal
-insertion, which the slice's abstract gives as its clock tree path. The top
-reads the slice as a port list only (`syn/small/blh_slice_macro.sv`), because
-the synthesis frontend hands a blackboxed module's local parameters to its
-instances, which the macro's cell does not accept.
+insertion, which the slice's abstract gives as its clock tree path. The slice
+must declare no local parameter in its body, because the synthesis frontend
+hands a blackboxed module's local parameters to its instances, and the
+macro's cell accepts none.
 
 | Target | What it runs |
 |---|---|
@@ -296,8 +327,10 @@ instances, which the macro's cell does not accept.
 
 Set `FLOW_HOME` to the flow's `flow` folder. Results go to `build/pnr/`.
 
-The small slice and the small top were laid out again from the RTL of this
-release (commit `4cbaa35`) with the port budget and floorplan above. The
+The small slice and the small top were laid out again from the RTL of
+commit `4cbaa35`, before the shadow window RAM and the later Access,
+scheduler and slice changes of this release, with the port budget and
+floorplan above. The
 machine ran at a load of 20 to 34 on its 8 cores during these runs, and
 neither reached the end of detailed routing in the time available. Their
 figures below were measured by the layout summary (`syn/final_report.tcl`)
@@ -330,21 +363,23 @@ The earlier routed small slice, from the older RTL, met every target:
 It had 27,044 cells in 3,634 um2 (46.2% utilization), no router DRC
 violation and no unrouted net.
 
-The small top (`make pnr-small`) now passes clock tree synthesis, where
-both earlier runs failed detailed placement (DPL-0036) after hold repair.
-Because the slice had not finished, the top's synthesis, floorplan and
-global placement read an abstract of the slice taken after its pin
-placement, which has the final size, pins and obstructions, and the top's
-stages from resizing onward read an abstract taken after the slice's global
-routing. That abstract gives the slice's clock tree path as 211 to 270 ps at
-WC and 135 to 185 ps at BC, and clock tree synthesis balanced the top's tree
-against it: after global routing the clock reaches slice 0's clock pin at
-289 ps and a fabric flop beside it at 547 ps at WC. Hold repair then found no endpoint below 0 ps (the worst was
-+9.8 ps) and inserted 1,833 buffers at the 1,471 endpoints below the 40 ps
-margin. It found no setup violation. Global routing ended with no overflow
-(12.6% of the routing resources used). With global-route parasitics, repair
-again found no setup violation and 351 endpoints below the hold margin (the
-worst at +24.5 ps), and inserted 372 more hold buffers.
+The small top (`make pnr-small`) now passes clock tree synthesis, where both
+earlier runs failed detailed placement (DPL-0036) after hold repair. Because
+the slice had not finished, the top's synthesis, floorplan and global
+placement read an abstract of the slice taken after its pin placement, which
+has the final size, pins and obstructions, and the top's stages from
+resizing onward read an abstract taken after the slice's global routing. The
+top read the slice as a port list, because the slice of that RTL declared a
+local parameter. The second abstract gives the slice's clock tree path as
+211 to 270 ps at WC and 135 to 185 ps at BC, and clock tree synthesis
+balanced the top's tree against it: after global routing the clock reaches
+slice 0's clock pin at 289 ps and a fabric flop beside it at 547 ps at WC.
+Hold repair then found no endpoint below 0 ps (the worst was +9.8 ps) and
+inserted 1,833 buffers at the 1,471 endpoints below the 40 ps margin. It
+found no setup violation. Global routing ended with no overflow (12.6% of
+the routing resources used). With global-route parasitics, repair again
+found no setup violation and 351 endpoints below the hold margin (the worst
+at +24.5 ps), and inserted 372 more hold buffers.
 
 | Small top after global routing (`make pnr-small`) | WC | BC |
 |---|---|---|
@@ -386,13 +421,16 @@ large slice and the test command.
 | Large block (`make synth-central-large`) | Cells after synthesis | Port bits between blocks that are not flop-to-port |
 |---|---|---|
 | `blh_slice` | 25,598 | not checked |
-| `blh_access` | 94,325 | 0 |
+| `blh_access` | 18,113 | 0 |
 | `blh_fabric` | 40,540 | 0 |
 | `blh_diag` | 21,100 | 0 |
 | `blh_scheduler` | 13,675 | 0 |
 
-The slice figure is from the RTL before the boundary flops. `blh_access` is above the 50,000-cell limit, so
-`make synth-central-large` fails on it.
+The slice figure is from the RTL before the boundary flops. The `blh_access`
+figure is from this release, synthesized alone with the flow's `synth` step
+on `syn/large/blh_access/config.mk`, and the others from earlier RTL.
+`blh_access` holds its partition windows in two 256 x 32 fakeram macros,
+beside the two table RAM macros.
 
 Whole-design timing was measured earlier from `make synth` and `make timing`
 on the RTL before the slice boundary flops, with ideal clocks and no wire
@@ -425,7 +463,8 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
 - The small top has not been routed (`make pnr-small`). Its first two runs
   failed detailed placement in CTS after hold repair had put 7,005 and then
   738 buffers on the input ports and slice pins, with the clock insertion in
-  the SDC guessed at 250 ps and then 700 ps. The third run, on this release,
+  the SDC guessed at 250 ps and then 700 ps. The third run, on the RTL of
+  commit `4cbaa35`,
   with the slices at fixed positions and the port budget taken from the
   clock's arrival at a block flop, passes CTS with no setup or hold
   violation at either corner (1,833 hold buffers, all for the 40 ps margin),
@@ -436,7 +475,7 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   placement, and after its global routing from resizing onward), not the
   routed slice's abstract. The routed small build therefore does not exist,
   and the gate-level run on it (`make gls-small`) has not been done.
-- The small slice of this release was stopped in detailed routing, in its
+- The small slice of commit `4cbaa35` was stopped in detailed routing, in its
   second pass with 4,098 violations left at 40%, because the loaded machine
   could not finish it in time. After global routing it meets setup
   and hold at both corners with placement parasitics.
@@ -449,31 +488,17 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   insertion-based port budget. Versions of the RTL a few changes before this
   release were synthesized (`make synth-small`, `make synth-central-large`)
   and simulated at gate level after synthesis.
-- The small top's synthesis reads the slice as a port list
-  (`syn/small/blh_slice_macro.sv`), because the synthesis frontend passes
-  the slice's local parameter `END_WATCH` to its blackboxed instances and
-  the macro's cell takes no parameters. The port list must follow the
-  slice's ports. Moving `END_WATCH` into `blh_pkg` would remove it.
-- No large central block has been laid out. `blh_scheduler`, `blh_diag` and
-  `blh_fabric` are under the 50,000-cell limit and flop-to-port, and a run of
-  `blh_scheduler` was stopped in detailed routing to free memory.
-  `blh_access` has 94,325 cells after synthesis, above what routes in the
-  machine's memory, and its register file alone has 70,029. It must be cut
-  inside the register file, for example with the per-partition windows in a
-  block of their own behind a registered write and read port, which changes
-  the register file's timing and the APB, TAP and snapshot proofs. This has
-  not been done.
+- No large central block has been laid out. Every large central block is
+  under the 50,000-cell limit and flop-to-port after synthesis, and a run of
+  `blh_scheduler` was stopped in detailed routing to free memory. The
+  synthesized `blh_access` has not been timed, so the paths through the
+  window RAM macros (the read-modify-write's merge and the snapshot's first
+  stage behind the macro output) are checked only by their design for
+  600 MHz.
 - The whole-design timing (`make synth`, `make timing`) was not rerun after
   the slice boundary flops, the unit port registers and the new SDC. The last
   figures show hold at BC missing by 1.6 ps at the active table RAM macro's
   write-data pins.
-- The slice test `warm_reset_states` fails in the large build, in its case
-  that recovers a partition faulted by a reset-done timeout: the slice sends
-  the kept RESET_TIMEOUT end again after the warm reset, which the test takes
-  for the recover's own end (RECOVERED expected). The guard's window for
-  keeping an end grew by a cycle with the unit port registers, so the large
-  build's timing now falls inside it. Whether the test or the window is wrong
-  has not been settled. It is listed in `SLICE_KNOWN_FAILING`.
 - The slice test `rerun_limit_full`, which waits out the largest rerun limit
   of 16.8 million cycles, runs in the small build only. It takes about 20
   minutes with coverage in the large build, which the test command cannot
@@ -482,10 +507,6 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   cores it would need about 128 minutes, over the 120 minutes at which CI
   stops. The coverage now collected by `make test` and the new tests added
   most of the growth from 192 minutes.
-- `test-sched-large` fails on seed 5 (seeds 1 to 4 pass, and `make test`
-  runs seed 1): the scheduler scoreboard's model runs past its cap of 8,192
-  states at cycle 36,353. The model's refusal window is not part of the hash
-  that merges equal states, so two states that differ only in it are merged.
 - Mutant rows M27 and M84 are waived. M27 is a reset value of 1 on the PRPG's
   stage-1 step flag, which acts only while both registers it joins hold 0.
   M84 resets the slice's run registers to all ones. No test at the top can
@@ -507,15 +528,9 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   that an access cut by a TAP reset is carried out once rather than
   duplicated or completed early. The TAP controller itself still resets on
   `trst_n`. This departs from the reset table of the architecture.
-- The specification gives the guard's thaw as at most 9 cycles after `rst_n`
-  rises, which holds for a warm reset longer than the freeze lead. For a
-  shorter `rst_n` pulse the internal reset asserts only after `rst_n` has
-  risen, and the thaw came 11 cycles after the rise in the gate-level
-  `reset_warm_short`. The specification does not yet give the sequence for
-  such a pulse or a minimum pulse width.
 - The abort-bound proof holds the handshake timeouts at 0 to 5 cycles, and
-  the slice harnesses name sequencer and clock-controller states by their
-  codes. The formal harnesses, the gate-level testbench and the mutant proof
+  the slice harnesses and the slice reset checker name sequencer and
+  clock-controller states by their codes. The formal harnesses, the gate-level testbench and the mutant proof
   wrappers repeat the port lists of the units they instantiate.
 - In `random_traffic`, the timeout and recovery outcomes are checked against
   the specification's rules in the test itself, not through the scheduler
