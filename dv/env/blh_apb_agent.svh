@@ -8,6 +8,13 @@ class blh_apb_agent;
   // Check the exact wait states; tests clear it while snapshots may hold PREADY low
   bit strict_waits = 1;
   int unsigned hold_limit = 20000;
+
+  // A window or table access may wait out a snapshot of any partition. A
+  // held read has PREADY in access cycle 28 (small) or 29 (large) at the
+  // latest, and a held write one cycle earlier.
+  localparam int unsigned HELD_READ_WAITS = ((blh_build_pkg::NUM_PARTITIONS > 4) ? 29 : 28) - 1;
+  localparam int unsigned HELD_WRITE_WAITS = HELD_READ_WAITS - 1;
+
   int unsigned transfers;
   int unsigned last_waits;
 
@@ -34,6 +41,7 @@ class blh_apb_agent;
                 input bit at_once = 0);
     int unsigned waits;
     int unsigned expected;
+    int unsigned longest;
     port.get(1);
     if (idle) repeat ($urandom % (max_idle + 1)) @(negedge vif.clk);
 
@@ -64,13 +72,15 @@ class blh_apb_agent;
     rdata = vif.PRDATA;
     error = vif.PSLVERR;
     expected = write ? 1 : 2;
-    if (waits < expected || (strict_waits && waits != expected)) begin
+    longest  = may_be_held(addr) ? (write ? HELD_WRITE_WAITS : HELD_READ_WAITS) : expected;
+    if (waits < expected || (strict_waits && waits > longest)) begin
       blh_top_log::error($sformatf(
-                         "APB %s %h: %0d wait states, expected %0d",
+                         "APB %s %h: %0d wait states, expected %0d to %0d",
                          write ? "write" : "read",
                          addr,
                          waits,
-                         expected
+                         expected,
+                         strict_waits ? longest : hold_limit
                          ));
     end
     transfers++;
@@ -82,6 +92,11 @@ class blh_apb_agent;
     vif.PWRITE = 1'($urandom);
     port.put(1);
   endtask
+
+  // Name the partition windows and the interval tables
+  static function bit may_be_held(bit [15:0] addr);
+    return (addr >= 16'h1000 && addr < 16'h2000) || addr >= 16'h8000;
+  endfunction
 
   // Write and check the error response
   task write(bit [15:0] addr, bit [31:0] data, bit expect_error = 0, bit [3:0] strb = 4'hF);
