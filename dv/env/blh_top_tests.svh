@@ -204,22 +204,25 @@ class blh_top_tests;
   // An unmasked X source fails, a masked one passes
   task bist_x_source();
     blh_top_run  run;
-    int unsigned chain = 5;
+    int unsigned first_chain = 5;
+    int unsigned x_count = 4;
     program_globals();
     env.apb.write(blh_top_regs::IRQ_ENABLE, 32'h1F);
 
-    // Run with the X source unmasked. An X matches the model's assumed value
-    // by chance, so each interval unloads eight X bits, which leaves an
-    // interval that passes by chance at odds of one in 256.
+    // Run with the X sources unmasked. An X matches the model's assumed value
+    // by chance, so each interval unloads 32 X bits from four chains, which
+    // leaves an interval that passes by chance at odds of one in 2^32.
     run = generic_run(GENERIC_PART, 2, 8, 8, 5, 0);
-    run.x_chains[chain] = 1'b1;
+    for (int unsigned c = first_chain; c < first_chain + x_count; c++) run.x_chains[c] = 1'b1;
     program_and_run(run);
     if (run.model.result != MODEL_FAIL) blh_top_log::error("model passes an unmasked X source");
 
-    // Run again with the chain masked
+    // Run again with the chains masked
     run = generic_run(GENERIC_PART, 2, 2, 2, 5, 0);
-    run.x_chains[chain] = 1'b1;
-    run.cfg.chain_mask[chain] = 1'b1;
+    for (int unsigned c = first_chain; c < first_chain + x_count; c++) begin
+      run.x_chains[c] = 1'b1;
+      run.cfg.chain_mask[c] = 1'b1;
+    end
     program_and_run(run);
     if (run.model.result != MODEL_PASS) blh_top_log::error("model fails a masked X source");
   endtask

@@ -424,11 +424,12 @@ large slice and the test command.
 | `blh_access` | 18,113 | 0 |
 | `blh_fabric` | 40,540 | 0 |
 | `blh_diag` | 21,100 | 0 |
-| `blh_scheduler` | 13,675 | 0 |
+| `blh_scheduler` | 14,033 | 0 |
 
 The slice figure is from the RTL before the boundary flops. The `blh_access`
-figure is from this release, synthesized alone with the flow's `synth` step
-on `syn/large/blh_access/config.mk`, and the others from earlier RTL.
+and `blh_scheduler` figures are from this release, each synthesized alone
+with the flow's `synth` step on its `syn/large/<block>/config.mk` and
+checked with `scripts/pnr_report.py --synth`, and the others from earlier RTL.
 `blh_access` holds its partition windows in two 256 x 32 fakeram macros,
 beside the two table RAM macros.
 
@@ -503,10 +504,7 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   of 16.8 million cycles, runs in the small build only. It takes about 20
   minutes with coverage in the large build, which the test command cannot
   afford, and the limit's timer has the same width in both builds.
-- `.ci/run` used 256 minutes of processor time on eight cores, so on two
-  cores it would need about 128 minutes, over the 120 minutes at which CI
-  stops. The coverage now collected by `make test` and the new tests added
-  most of the growth from 192 minutes.
+CI_TIME_PLACEHOLDER
 - Mutant rows M27 and M84 are waived. M27 is a reset value of 1 on the PRPG's
   stage-1 step flag, which acts only while both registers it joins hold 0.
   M84 resets the slice's run registers to all ones. No test at the top can
@@ -536,6 +534,40 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   the specification's rules in the test itself, not through the scheduler
   model. A frozen partition's clock-gate window check rests during a warm
   reset, because the guard forces `cg_en` off inside an open window there.
+- In the small build a window row of the shadow window RAM has 16 words, not
+  32, so its flop array is 2,048 bits. The small build implements only 10
+  words of a window, and both builds behave the same at the ports. The
+  valid bits keep a column for every word of a row, 19 of 32 used in the
+  large build and 10 of 16 in the small, so about 300 flops could go.
+- A snapshot waits to start while a window or table access of either master
+  is waiting, so it can start a few cycles later than before the window RAM.
+  The access waits for at most one snapshot.
+- The APB agent accepts any wait up to the snapshot hold-off bound on a
+  window or table address, because it cannot see whether a snapshot runs.
+  Exact wait counts for those addresses are checked only where a test knows
+  that no snapshot runs (the `access_window_*` tests).
+- In the large build, `access_window_reset_values` and
+  `access_window_warm_reset` read every window word of one partition and one
+  chain-mask word of every partition over the TAP, not every word, because a
+  TAP read costs about 1,400 cycles. The small build reads them all.
+- The run-end count of the safety-manager agent allows more than one end
+  where requests cannot be told apart at the ports: `sm_test_req` held high,
+  merged requests, TAP commands and periodic-timer requests. A duplicate end
+  there shows only where the test itself counts its ends.
+- The top-level run-end sweeps meet PASS, FAIL, ABORTED and BUDGET ends only
+  in the release wait, so their recovery and drop outcomes are shown by the
+  RESET_TIMEOUT and QUIESCE_TIMEOUT sweeps, `reset_warm_pulses` and the
+  slice sweep `reset_end_sweep`. Cancel and refusal ends of the scheduler and
+  ACK_STUCK ends are swept only in the slice and scheduler unit tests, and a
+  request or abort taken at edges 1 to 5 of a warm reset is not swept at the
+  top.
+- The scheduler model merges states whose refusal or cancel windows differ
+  only in age, keeping the youngest. Its cap of 8,192 states held with a
+  peak of 4,824 on the large build's seed 5, and the other seeds stay lower.
+  That is measured on seeds 1 to 5, not shown for every seed.
+- `scripts/mutants.py` (470 lines, with its `draw` verb) and
+  `scripts/coverage_report.py` (360 lines) are still longer than a short
+  script that calls the tools.
 - The compactor unit test takes its expected lanes from `blh_pkg`'s
   `compactor_lane` function, which the design also uses.
 - In `dr09_boundaries`, a partition whose intervals are too short to hide a
