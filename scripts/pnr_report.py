@@ -11,7 +11,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
 CLOCK_PORTS = ("clk", "tck")
-RESET_PORTS = ("rst_n",)
+RESET_PORTS = ("rst_n", "por_n")
 PORT_CHECK = Path(__file__).with_name("pnr_ports.tcl")
 
 # Flow design name, closing clocks and central-block flag of each make target suffix

@@ -423,13 +423,15 @@ large slice and the test command.
 | `blh_slice` | 25,598 | not checked |
 | `blh_access` | 18,113 | 0 |
 | `blh_fabric` | 40,540 | 0 |
-| `blh_diag` | 21,100 | 0 |
+| `blh_diag` | 20,695 | 0 |
 | `blh_scheduler` | 14,033 | 0 |
 
-The slice figure is from the RTL before the boundary flops. The `blh_access`
-and `blh_scheduler` figures are from this release, each synthesized alone
-with the flow's `synth` step on its `syn/large/<block>/config.mk` and
-checked with `scripts/pnr_report.py --synth`, and the others from earlier RTL.
+The slice figure is from the RTL before the boundary flops. The four
+central blocks are from this release, each synthesized alone with the
+flow's `synth` step on its `syn/large/<block>/config.mk` and checked with
+`scripts/pnr_report.py --synth`. `por_n` counts as a reset in that check,
+so it must reach only clear and preset pins, as Diag's kept fault reports
+need.
 `blh_access` holds its partition windows in two 256 x 32 fakeram macros,
 beside the two table RAM macros.
 
