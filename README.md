@@ -506,7 +506,19 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   of 16.8 million cycles, runs in the small build only. It takes about 20
   minutes with coverage in the large build, which the test command cannot
   afford, and the limit's timer has the same width in both builds.
-CI_TIME_PLACEHOLDER
+- `.ci/run` has not been timed whole on this release on an idle machine.
+  Its one complete pass of `lint`, `elab`, `formal` and `mutants` ran while
+  a layout and several simulations shared the eight cores (load 20 to 40):
+  `lint` 511 s, `elab` 1,510 s, `formal` 703 s with 25 of 25 tasks, and
+  `mutants` 1,717 s with 98 of 98 rows judged. `test` was stopped after
+  66 minutes in that run with four top-level failures, since fixed
+  (`dr16_budget_spacing` and `reset_trst` expected one wait state on window
+  writes that a snapshot now holds, and `bist_x_source` in the large build
+  hit its one-in-256 chance), and its figure is given under Running. The
+  30-minute wall and 160-minute processor budgets are therefore not shown
+  to hold, and the new large-build tests of the window RAM and of run ends
+  across a warm reset add about 40 minutes of processor time to the
+  estimate given there.
 - Mutant rows M27 and M84 are waived. M27 is a reset value of 1 on the PRPG's
   stage-1 step flag, which acts only while both registers it joins hold 0.
   M84 resets the slice's run registers to all ones. No test at the top can
@@ -570,6 +582,10 @@ CI_TIME_PLACEHOLDER
 - `scripts/mutants.py` (470 lines, with its `draw` verb) and
   `scripts/coverage_report.py` (360 lines) are still longer than a short
   script that calls the tools.
+- Diag's fault-report slots and Access's freeze register are reset by
+  `por_n` directly, so their release is not synchronized to `clk`. Their
+  inputs hold the reset value while `por_n` releases, which is what keeps
+  that safe, and no checker asserts it.
 - The compactor unit test takes its expected lanes from `blh_pkg`'s
   `compactor_lane` function, which the design also uses.
 - In `dr09_boundaries`, a partition whose intervals are too short to hide a
