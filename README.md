@@ -514,11 +514,13 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   66 minutes in that run with four top-level failures, since fixed
   (`dr16_budget_spacing` and `reset_trst` expected one wait state on window
   writes that a snapshot now holds, and `bist_x_source` in the large build
-  hit its one-in-256 chance), and its figure is given under Running. The
-  30-minute wall and 160-minute processor budgets are therefore not shown
-  to hold, and the new large-build tests of the window RAM and of run ends
-  across a warm reset add about 40 minutes of processor time to the
-  estimate given there.
+  hit its one-in-256 chance), which were rerun alone in both builds and
+  pass. A later whole run was cut short, so `make test` and `make coverage`
+  have no figure from this release, and `make coverage` was not run on it.
+  The 30-minute wall and 160-minute processor budgets are therefore not
+  shown to hold, and the new large-build tests of the window RAM and of run
+  ends across a warm reset add about 40 minutes of processor time to the
+  estimate under Running.
 - Mutant rows M27 and M84 are waived. M27 is a reset value of 1 on the PRPG's
   stage-1 step flag, which acts only while both registers it joins hold 0.
   M84 resets the slice's run registers to all ones. No test at the top can
