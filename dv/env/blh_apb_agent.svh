@@ -95,7 +95,8 @@ class blh_apb_agent;
 
   // Name the partition windows and the interval tables
   static function bit may_be_held(bit [15:0] addr);
-    return (addr >= 16'h1000 && addr < 16'h2000) || addr >= 16'h8000;
+    return (addr >= blh_top_regs::window(0, 0) && addr < 16'h2000) ||
+        addr >= blh_top_regs::table_part(0, 0, 0);
   endfunction
 
   // Write and check the error response

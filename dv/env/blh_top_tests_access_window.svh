@@ -38,10 +38,9 @@ localparam bit [31:0] WINDOW_LOCK_KEY = 32'h4C4F_434B;
 // A partial-strobe write keeps the one wait state of every write
 localparam int unsigned WINDOW_PARTIAL_WAITS = 1;
 
-// A read held off by a snapshot has PREADY in access cycle 28 (small) or 29
-// (large) at the latest, and a held write one cycle earlier
-localparam int unsigned WINDOW_READ_BOUND = ((PARTS > 4) ? 29 : 28) - 1;
-localparam int unsigned WINDOW_WRITE_BOUND = WINDOW_READ_BOUND - 1;
+// Snapshot hold-off bounds, as the APB agent checks them
+localparam int unsigned WINDOW_READ_BOUND = blh_apb_agent::HELD_READ_WAITS;
+localparam int unsigned WINDOW_WRITE_BOUND = blh_apb_agent::HELD_WRITE_WAITS;
 
 // Offsets either side of a meeting, fewer in the slow large build
 localparam int WINDOW_SWEEP = FULL_SIZE ? 2 : 1;
