@@ -3,8 +3,7 @@
 module blh_compactor_tb;
   import blh_build_pkg::*;
   import blh_pkg::*;
-
-  localparam int unsigned GROUPS = NUM_CHANNELS / 8;
+  import blh_model_pkg::*;
 
   logic clk;
   logic rst_n;
@@ -45,13 +44,17 @@ module blh_compactor_tb;
   logic [NUM_CHANNELS-1:0] expected_lanes[$];
   logic [NUM_CHANNELS-1:0] expected_beats[$];
   logic [63:0] expected_signatures[$];
-  logic [63:0] goldens[$];
-  logic [63:0] model_misr;
   logic [NUM_CHAINS-1:0] model_pattern_mask;
   int errors;
+  int samples;
+  int beats;
   int lane_checks;
   int beat_checks;
   int signature_checks;
+
+  // Reference model of the compactor and the MISR
+  blh_compactor_model compactor_model = new();
+  blh_misr_model misr_model = new();
 
   assign strobe = '{
           sample : sample,
@@ -106,78 +109,28 @@ module blh_compactor_tb;
   initial clk = 1'b0;
   always #5 clk = !clk;
 
-  // Lanes of one chain from the pair list (1,2) ... (6,7)
-  function automatic void spec_lanes(input int chain, output int lane[3]);
-    int a;
-    int g;
-    int pair_number;
-    int d1;
-    int d2;
-    int count;
-    a = chain % 8;
-    g = chain / 8;
-    pair_number = g % 21;
-    count = 0;
-    d1 = 0;
-    d2 = 0;
-    for (int first_offset = 1; first_offset <= 6; first_offset++) begin
-      for (int second_offset = first_offset + 1; second_offset <= 7; second_offset++) begin
-        if (count == pair_number) begin
-          d1 = first_offset;
-          d2 = second_offset;
-        end
-        count++;
-      end
-    end
-    lane[0] = 8 * (g % GROUPS) + a % 8;
-    lane[1] = 8 * ((g + 1) % GROUPS) + (a + d1) % 8;
-    lane[2] = 8 * ((g + 2) % GROUPS) + (a + d2) % 8;
-  endfunction
-
-  function automatic logic [NUM_CHANNELS-1:0] spec_compact(input logic [NUM_CHAINS-1:0] bits,
-                                                           input logic [NUM_CHAINS-1:0] mask);
-    logic [NUM_CHANNELS-1:0] lanes;
-    int lane[3];
-    lanes = '0;
-    for (int chain = 0; chain < NUM_CHAINS; chain++) begin
-      if (!mask[chain]) begin
-        spec_lanes(chain, lane);
-        for (int k = 0; k < 3; k++) begin
-          lanes[lane[k]] ^= bits[chain];
-        end
-      end
-    end
-    return lanes;
-  endfunction
-
-  function automatic logic [63:0] spec_misr(input logic [63:0] state,
-                                            input logic [NUM_CHANNELS-1:0] lanes);
-    logic [63:0] vector;
-    vector = '0;
-    for (int lane = 0; lane < NUM_CHANNELS; lane++) begin
-      vector[lane*64/NUM_CHANNELS] = lanes[lane];
-    end
-    return {state[62:0], 1'b0} ^ (state[63] ? 64'h1B : 64'h0) ^ vector;
-  endfunction
-
-  function automatic logic [NUM_CHANNELS-1:0] spec_fold(input logic [NUM_CHANNELS-1:0] lanes,
-                                                        input int width);
-    logic [NUM_CHANNELS-1:0] word;
-    word = '0;
-    for (int lane = 0; lane < NUM_CHANNELS; lane++) begin
-      word[lane%width] ^= lanes[lane];
-    end
-    return word;
-  endfunction
-
-  // Drive one sample and predict what it produces
-  task automatic do_sample(input logic count_it, input logic end_it, input logic is_first);
-    logic [  NUM_CHAINS-1:0] bits;
-    logic [  NUM_CHAINS-1:0] mask;
-    logic [NUM_CHANNELS-1:0] lanes;
+  // Return random chain bits
+  function automatic logic [NUM_CHAINS-1:0] random_chains();
+    logic [NUM_CHAINS-1:0] bits;
     for (int word = 0; word < NUM_CHAINS / 32; word++) begin
       bits[word*32+:32] = $urandom;
     end
+    return bits;
+  endfunction
+
+  // Return one chain alone
+  function automatic logic [NUM_CHAINS-1:0] single_chain(input int chain);
+    logic [NUM_CHAINS-1:0] bits;
+    bits = '0;
+    bits[chain] = 1'b1;
+    return bits;
+  endfunction
+
+  // Drive one sample and predict what it produces
+  task automatic do_sample(input logic [NUM_CHAINS-1:0] bits, input logic count_it,
+                           input logic end_it, input logic is_first);
+    blh_chain_bits_t mask;
+    blh_lane_bits_t  lanes;
     scan_out = bits;
     sample = 1'b1;
     misr_en = count_it && !cfg_ate;
@@ -188,16 +141,18 @@ module blh_compactor_tb;
       model_pattern_mask = next_mask;
     end
     mask  = cfg_ate ? model_pattern_mask : cfg_chain_mask;
-    lanes = spec_compact(bits, mask);
+    lanes = compactor_model.compact(bits, mask);
     expected_lanes.push_back(lanes);
+    samples++;
     if (cfg_ate && count_it) begin
-      expected_beats.push_back(spec_fold(lanes, 8 << cfg_ate_count_log2));
+      expected_beats.push_back(blh_compactor_model::fold(lanes, 8 << cfg_ate_count_log2));
+      beats++;
     end
     if (misr_en) begin
-      model_misr = spec_misr(model_misr, lanes);
+      misr_model.step(lanes);
       if (sig_end) begin
-        expected_signatures.push_back(model_misr);
-        model_misr = '0;
+        expected_signatures.push_back(misr_model.state);
+        misr_model.clear();
       end
     end
     @(negedge clk);
@@ -209,13 +164,28 @@ module blh_compactor_tb;
     scan_out = 'x;
   endtask
 
+  // Change the static mask between idle cycles, as between runs
+  task automatic set_chain_mask(input logic [NUM_CHAINS-1:0] mask);
+    repeat (2) @(negedge clk);
+    cfg_chain_mask = mask;
+    repeat (2) @(negedge clk);
+  endtask
+
+  // Set the next pattern mask between idle cycles
+  task automatic set_pattern_mask(input logic [NUM_CHAINS-1:0] mask);
+    repeat (2) @(negedge clk);
+    next_mask = mask;
+    repeat (2) @(negedge clk);
+  endtask
+
   // Check lanes, beats and signatures in order
   always @(negedge clk) begin
     if (rst_n && valid_q1) begin
       lane_checks++;
       if (expected_lanes.size() == 0 || lanes_q1 !== expected_lanes[0]) begin
         errors++;
-        if (errors < 10) $display("ERROR lanes %h", lanes_q1);
+        if (errors < 10)
+          $display("ERROR lanes %h at %0d, model %h", lanes_q1, lane_checks, expected_lanes[0]);
       end
       if (expected_lanes.size() != 0) void'(expected_lanes.pop_front());
     end
@@ -223,7 +193,8 @@ module blh_compactor_tb;
       beat_checks++;
       if (expected_beats.size() == 0 || ate_beat.data !== expected_beats[0]) begin
         errors++;
-        if (errors < 10) $display("ERROR ATE beat %h", ate_beat.data);
+        if (errors < 10)
+          $display("ERROR beat %h at %0d, model %h", ate_beat.data, beat_checks, expected_beats[0]);
       end
       if (expected_beats.size() != 0) void'(expected_beats.pop_front());
     end
@@ -261,33 +232,59 @@ module blh_compactor_tb;
     interval = '0;
     pattern = '0;
     golden = '0;
-    model_misr = '0;
+    samples = 0;
+    beats = 0;
+    misr_model.clear();
     model_pattern_mask = '0;
-    for (int word = 0; word < NUM_CHAINS / 32; word++) begin
-      cfg_chain_mask[word*32+:32] = $urandom & $urandom;
-      next_mask[word*32+:32] = $urandom;
-    end
+    cfg_chain_mask = '0;
+    next_mask = random_chains();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
 
-    // Single chains reach exactly three lanes, distinct modulo 8
-    $display("compactor: single-chain lane check");
+    // Check the package lane function against the model
+    $display("compactor: lane function against the model");
     for (int chain = 0; chain < NUM_CHAINS; chain++) begin
-      int lane[3];
-      spec_lanes(chain, lane);
-      if (lane[0] % 8 == lane[1] % 8 || lane[0] % 8 == lane[2] % 8 || lane[1] % 8 == lane[2] % 8
-          || lane[0] != compactor_lane(
-              chain, 0
-          ) || lane[1] != compactor_lane(
-              chain, 1
-          ) || lane[2] != compactor_lane(
-              chain, 2
-          )) begin
+      int unsigned lane[3];
+      for (int k = 0; k < 3; k++) begin
+        lane[k] = blh_compactor_model::lane(chain, k);
+        if (compactor_lane(chain, k) != lane[k]) begin
+          errors++;
+          $display("ERROR chain %0d lane %0d is %0d, model %0d", chain, k, compactor_lane(chain, k
+                   ), lane[k]);
+        end
+      end
+      if (lane[0] % 8 == lane[1] % 8 || lane[0] % 8 == lane[2] % 8 || lane[1] % 8 == lane[2] % 8)
+      begin
         errors++;
-        $display("ERROR chain %0d lanes %0d %0d %0d", chain, lane[0], lane[1], lane[2]);
+        $display("ERROR model lanes of chain %0d not distinct modulo 8", chain);
       end
     end
+
+    // Drive each chain alone unmasked, masked, and with every other chain masked
+    $display("compactor: single chains under clear, own and inverted masks");
+    for (int mask_kind = 0; mask_kind < 3; mask_kind++) begin
+      for (int chain = 0; chain < NUM_CHAINS; chain++) begin
+        logic [NUM_CHAINS-1:0] single;
+        single = single_chain(chain);
+        set_chain_mask(mask_kind == 0 ? '0 : (mask_kind == 1 ? single : ~single));
+        do_sample(single, 1'b0, 1'b0, 1'b0);
+      end
+    end
+
+    // Drive all chains set, and random chains under clear, full and random masks
+    $display("compactor: all chains under clear, full and random masks");
+    set_chain_mask('0);
+    do_sample('1, 1'b0, 1'b0, 1'b0);
+    repeat (16) do_sample(random_chains(), 1'b0, 1'b0, 1'b0);
+    set_chain_mask('1);
+    do_sample('1, 1'b0, 1'b0, 1'b0);
+    repeat (16) do_sample(random_chains(), 1'b0, 1'b0, 1'b0);
+    for (int mask_trial = 0; mask_trial < 8; mask_trial++) begin
+      set_chain_mask(random_chains());
+      repeat (8) do_sample(random_chains(), 1'b0, 1'b0, 1'b0);
+    end
+    set_chain_mask(random_chains() & random_chains());
 
     // BIST signatures of random length, back to back and with gaps
     $display("compactor: BIST unloads into the MISR");
@@ -295,10 +292,10 @@ module blh_compactor_tb;
       int length;
       length = 1 + $urandom_range(40);
       for (int shift = 0; shift < length; shift++) begin
-        do_sample(1'b1, shift == length - 1, shift == 0);
+        do_sample(random_chains(), 1'b1, shift == length - 1, shift == 0);
         if ($urandom_range(3) == 0) @(negedge clk);
       end
-      repeat ($urandom_range(2)) do_sample(1'b0, 1'b0, 1'b0);
+      repeat ($urandom_range(2)) do_sample(random_chains(), 1'b0, 1'b0, 1'b0);
     end
     repeat (8) @(negedge clk);
 
@@ -312,14 +309,21 @@ module blh_compactor_tb;
         cfg_ate_count_log2 = 2'(width_code);
         for (int unload = 0; unload < 4; unload++) begin
           for (int shift = 0; shift < 20; shift++) begin
-            do_sample(1'b1, 1'b0, shift == 0);
+            do_sample(random_chains(), 1'b1, 1'b0, shift == 0);
             if (shift == 2) begin
-              for (int word = 0; word < NUM_CHAINS / 32; word++) begin
-                next_mask[word*32+:32] = $urandom;
-              end
+              next_mask = random_chains();
             end
           end
         end
+
+        // Unload each chain alone under a clear, a full and a random pattern mask
+        for (int mask_kind = 0; mask_kind < 3; mask_kind++) begin
+          set_pattern_mask(mask_kind == 0 ? '0 : (mask_kind == 1 ? '1 : random_chains()));
+          for (int chain = 0; chain < NUM_CHAINS; chain++) begin
+            do_sample(single_chain(chain), 1'b1, 1'b0, chain == 0);
+          end
+        end
+        next_mask = random_chains();
       end
     end
     repeat (8) @(negedge clk);
@@ -331,7 +335,8 @@ module blh_compactor_tb;
     end
     $display("compactor: %0d lane, %0d beat, %0d signature checks, %0d errors", lane_checks,
              beat_checks, signature_checks, errors);
-    if (errors == 0 && lane_checks > 100 && signature_checks == 12 && beat_checks > 50) begin
+    if (errors == 0 && samples > 0 && lane_checks == samples && beat_checks == beats
+        && signature_checks == 12) begin
       $display("PASS blh_compactor_tb");
       $finish;
     end else begin
