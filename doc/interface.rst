@@ -578,11 +578,15 @@ Response compaction
 At every unload shift, chain ``c`` is dropped if its mask bit is 1 (the
 static ``CHAIN_MASK`` in BIST, the current pattern's mask in ATE mode), and
 otherwise XORed into three lanes of ``NUM_CHANNELS`` (32 or 8). With ``a = c
-mod 8``, ``g = c div 8`` and ``(d1, d2)`` the pair number ``g mod 21`` in the
-list (1,2), (1,3), ..., (1,7), (2,3), ..., (6,7), the lanes are::
+mod 8``, ``g = c div 8``, ``G`` the number of channel groups (4 or 1) and
+``(d1, d2)`` the pair at position ``g mod 21``, counting from 0, in the list
+(1,2), (1,3), ..., (1,7), (2,3), ..., (6,7), the lanes for ``k`` = 0, 1 and 2
+are::
 
   lane_k = 8 * ((g + k) mod G) + (a + e_k) mod 8,  e_0 = 0, e_1 = d1, e_2 = d2
 
+For example, chain 9 has ``a = 1``, ``g = 1`` and the pair (1,3), so it feeds
+lanes 9, 18 and 28 in the large build and lanes 1, 2 and 4 in the small build.
 The three lanes are distinct modulo 8, so a single failing chain always
 changes an odd number of lanes and an X in one chain blinds only its own
 three. ``blh_pkg::compactor_lane`` is the same function.
