@@ -63,6 +63,31 @@ synth-central-large: pnr-check-flow
 	python3 scripts/pnr_report.py --synth --work $(PNR_OUT) --flow-home $(FLOW_HOME) \
 	  $(addprefix central-large-,$(LARGE_CENTRAL_UNITS))
 
+# Time a synthesized large central block at the slow and fast corners with
+# its own SDC, as make timing does for a whole build
+BLOCK_TIMING_OUT ?= $(BUILD_DIR)/timing/large
+BLOCK_TIMING := $(addprefix timing-central-large-,$(LARGE_CENTRAL_UNITS))
+
+.PHONY: $(BLOCK_TIMING)
+
+$(BLOCK_TIMING): timing-central-large-%: pnr-check-flow
+	@config=$(CURDIR)/syn/large/blh_$*/config.mk; \
+	netlist=$(PNR_RESULTS)/blh_lbist_large_blh_$*/base/1_2_yosys.v; \
+	out=$(BLOCK_TIMING_OUT)/blh_$*; \
+	if [[ ! -f $$netlist ]]; then echo "timing: $$netlist is missing, run make synth-central-large first"; exit 1; fi; \
+	mkdir -p $$out; \
+	for corner in WC BC; do \
+	  libs=$$(make -s --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$$config \
+	    WORK_HOME=$(CURDIR)/$(PNR_OUT) print-$${corner}_LIB_FILES | sed -n "s/^$${corner}_LIB_FILES: //p"); \
+	  if [[ -z "$$libs" ]]; then echo "timing: no $$corner libraries"; exit 1; fi; \
+	  BLH_BUILD=large-$* BLH_TOP=blh_$* BLH_CORNER=$$corner BLH_NETLIST=$$netlist BLH_LIBS="$$libs" \
+	    BLH_SDC=syn/large/blh_$*/constraints.sdc BLH_SYN_DIR=$(CURDIR)/syn BLH_OUT=$$out \
+	    sta -no_init -no_splash -exit syn/sta.tcl > $$out.$$corner.log 2>&1 \
+	    || { tail -n 20 $$out.$$corner.log; exit 1; }; \
+	  grep '^sta:' $$out.$$corner.log; \
+	done; \
+	python3 scripts/timing_report.py large-$*:$$out
+
 # Gate-level runs of the small build in Icarus, from X. The testbench
 # replays bist_e2e and reset_warm_short with the reference model's runs from
 # the case file, and a Verilator run of the same testbench on the RTL shows

@@ -9,15 +9,19 @@ foreach name {BLH_BUILD BLH_CORNER BLH_NETLIST BLH_LIBS BLH_SDC BLH_OUT} {
 set build $::env(BLH_BUILD)
 set corner $::env(BLH_CORNER)
 set out_dir $::env(BLH_OUT)
+set top blh_lbist
+if {[info exists ::env(BLH_TOP)] && $::env(BLH_TOP) ne ""} {
+  set top $::env(BLH_TOP)
+}
 file mkdir $out_dir
 
 # Read the libraries, the netlist and the constraints
-puts "sta: $build build, $corner corner"
+puts "sta: $build build, $top, $corner corner"
 foreach lib $::env(BLH_LIBS) {
   read_liberty $lib
 }
 read_verilog $::env(BLH_NETLIST)
-link_design blh_lbist
+link_design $top
 read_sdc $::env(BLH_SDC)
 
 # Time data pins only. Before placement every reset net is one unbuffered
