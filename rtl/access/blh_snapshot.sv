@@ -95,6 +95,7 @@ module blh_snapshot
   logic active_enable;
   logic active_write;
   logic [TABLE_ADDR_W-1:0] active_addr;
+  blh_table_entry_t active_write_data;
   blh_table_entry_t active_read_data;
   logic prefetch_valid_q1;
   logic [PART_W-1:0] prefetch_partition_q1;
@@ -402,6 +403,11 @@ module blh_snapshot
   assign active_addr = copy_valid_q2 ? {partition_q, copy_entry_q2} :
       {fabric_access_table_req.partition, fabric_access_table_req.entry};
 
+  // Gate the write data with the write. The copy flops would otherwise drive
+  // the macro with no logic between, which misses its 50 ps hold time at the
+  // fast corner before the clock tree is built.
+  assign active_write_data = active_write ? copy_data_q2 : '0;
+
   blh_ram_1p #(
       .DEPTH(TABLE_DEPTH),
       .WIDTH(TABLE_ENTRY_W)
@@ -410,7 +416,7 @@ module blh_snapshot
       .enable    (active_enable),
       .write_en  (active_write),
       .addr      (active_addr),
-      .write_data(copy_data_q2),
+      .write_data(active_write_data),
       .read_data (active_read_data)
   );
 
