@@ -321,6 +321,7 @@ macro's cell accepts none.
 | `make pnr-small` | The small build top around its slice macros (hardens the slice first) |
 | `make pnr-report` | `scripts/pnr_report.py` over the routed blocks: cells, area, utilization, hold buffers inserted in CTS, setup and hold slack per corner and clock, DRC, unrouted nets and power, and the flop-to-port check of the large central blocks |
 | `make synth-central-large` | The flow's synthesis of each large central block, then `scripts/pnr_report.py --synth`: cells against the 50,000 limit and the flop-to-port check |
+| `make timing-central-large-<unit>` | OpenSTA on one synthesized large central block at the WC and BC corners, with the block's own SDC and ideal clocks, as `make timing` times a whole build |
 | `make gls-small` | `bist_e2e` and `reset_warm_short` on the routed small netlist in Icarus |
 | `make gls-small` | `bist_e2e` and `reset_warm_short` on the routed small netlist in Icarus, from X (`doc/gate_level.rst`) |
 | `make gls-synth-small`, `make gls-rtl-small` | The same gate-level testbench on the synthesized small netlist in Icarus, and on the RTL in Verilator |
@@ -421,7 +422,7 @@ large slice and the test command.
 | Large block (`make synth-central-large`) | Cells after synthesis | Port bits between blocks that are not flop-to-port |
 |---|---|---|
 | `blh_slice` | 25,598 | not checked |
-| `blh_access` | 18,113 | 0 |
+| `blh_access` | 18,269 | 0 |
 | `blh_fabric` | 40,540 | 0 |
 | `blh_diag` | 20,695 | 0 |
 | `blh_scheduler` | 14,033 | 0 |
@@ -435,14 +436,32 @@ need.
 `blh_access` holds its partition windows in two 256 x 32 fakeram macros,
 beside the two table RAM macros.
 
-Whole-design timing was measured earlier from `make synth` and `make timing`
-on the RTL before the slice boundary flops, with ideal clocks and no wire
-load.
+Synthesized netlists are timed with ideal clocks and no wire load, so their
+hold figures are weak before the clock tree is built. The small build was
+timed on this release (`make synth-small`, `make timing TIMING_BUILDS=small`)
+and the large build on the RTL before the slice boundary flops (`make synth`,
+`make timing`). `blh_access` of the large build was synthesized alone and
+timed with its block SDC (`make synth-central-large`,
+`make timing-central-large-access`).
 
-| Build | Cells | Worst setup, WC | Worst hold, WC | Worst setup, BC | Worst hold, BC |
+| Netlist | Cells | Worst setup, WC | Worst hold, WC | Worst setup, BC | Worst hold, BC |
 |---|---|---|---|---|---|
-| Small | 114,378 | +376 ps | +48 ps | +905 ps | -1.6 ps |
-| Large | 637,035 | +193 ps | +48 ps | +819 ps | -1.6 ps |
+| Small build | 138,794 | +78.4 ps | +6.1 ps | +901.2 ps | +13.5 ps |
+| Large build, earlier RTL | 637,035 | +193 ps | +48 ps | +819 ps | -1.6 ps |
+| Large `blh_access` | 18,269 | +503.6 ps | +6.1 ps | +835.7 ps | +13.5 ps |
+
+The worst setup path of the small build is the TAP's bundled data from the
+`tck` request register to the window flops, against its one-period maximum
+delay. The worst `clk` path is the scheduler's running sum (+172.9 ps). In
+the large `blh_access` the worst paths are the TAP's bundled data and the APB
+decode into the window RAM's written bits (+503.6 and +510.4 ps). The window
+RAM's read-modify-write, from the macro output through the merge to the
+macro's write data, has +1025 ps at WC, and the snapshot's first stage
+behind the macro output has +1118 ps. The worst hold at both corners is a
+port against its minimum delay. The active table RAM's write data leaves the
+snapshot's copy flops through a gate with the write, because a flop driving
+the macro directly missed its 50 ps hold time by 1.6 ps at BC. Those pins
+now have +13.8 ps at BC in the small build and +16.5 ps in `blh_access`.
 
 The gate-level testbench replays `bist_e2e` and `reset_warm_short` from X in
 Icarus with the ASAP7 cell models, checks the scan-in streams, results and
@@ -493,15 +512,11 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   and simulated at gate level after synthesis.
 - No large central block has been laid out. Every large central block is
   under the 50,000-cell limit and flop-to-port after synthesis, and a run of
-  `blh_scheduler` was stopped in detailed routing to free memory. The
-  synthesized `blh_access` has not been timed, so the paths through the
-  window RAM macros (the read-modify-write's merge and the snapshot's first
-  stage behind the macro output) are checked only by their design for
-  600 MHz.
-- The whole-design timing (`make synth`, `make timing`) was not rerun after
-  the slice boundary flops, the unit port registers and the new SDC. The last
-  figures show hold at BC missing by 1.6 ps at the active table RAM macro's
-  write-data pins.
+  `blh_scheduler` was stopped in detailed routing to free memory. Of the
+  large central blocks only `blh_access` has been timed after synthesis.
+- The large build's whole-design timing (`make synth-large`,
+  `make timing-large`) was not rerun after the slice boundary flops, the
+  unit port registers, the new SDC and the gated active table write data.
 - The slice test `rerun_limit_full`, which waits out the largest rerun limit
   of 16.8 million cycles, runs in the small build only. It takes about 20
   minutes with coverage in the large build, which the test command cannot
