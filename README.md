@@ -517,6 +517,9 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
 - The large build's whole-design timing (`make synth-large`,
   `make timing-large`) was not rerun after the slice boundary flops, the
   unit port registers, the new SDC and the gated active table write data.
+  Its last figures miss hold at BC by 1.6 ps at the active table RAM's
+  write data, the path that the gate closes in the small build and in
+  `blh_access`.
 - The slice test `rerun_limit_full`, which waits out the largest rerun limit
   of 16.8 million cycles, runs in the small build only. It takes about 20
   minutes with coverage in the large build, which the test command cannot
