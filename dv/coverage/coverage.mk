@@ -22,10 +22,20 @@ COVERAGE_TOP_SOURCES = $(if $(coverage_on),dv/tb/blh_port_toggle_bits.sv \
 # Further Verilator flags of every testbench build, which the mutant runs set
 SIM_FLAGS ?=
 
-# C++ optimization of the testbench builds other than the top level, which
-# sets its own. -O1 compiles the large generated functions in well under half
-# the time of Verilator's default -Os, and the simulators run as fast.
-SIM_OPT ?= -O1
+# C++ optimization of the unit testbench builds, whose runs take seconds, so
+# that the compiler's time decides. The slice and top-level builds set their own.
+SIM_OPT ?= -O0
 sim_make_flags = -MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_GLOBAL=$(SIM_OPT)"
+
+# Compile through ccache where it is installed. Files that two builds share
+# (the Verilator runtime, and unchanged files of a rebuilt testbench) are
+# then compiled once.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath build/ccache)
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR ?= 1
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
 
 coverage_file = $(if $(coverage_on),+verilator+coverage+file+$(1))

@@ -28,6 +28,8 @@ SLICE_BUILDS ?= small large
 SLICE_SEED ?= 1
 SLICE_OUT ?= build/slice
 SLICE_JOBS ?= 2
+# The slice runs are long enough to pay for -O1
+SLICE_OPT ?= -O1
 SLICE_TIMEOUT ?= 3000
 
 # Add the slice sources when the build's file list does not name them yet
@@ -41,7 +43,8 @@ $(addprefix slice-sim-,$(SLICE_BUILDS)): slice-sim-%:
 	@echo "=== slice testbench: build $*"
 	@mkdir -p $(SLICE_OUT)/$*
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  --timescale 1ps/1ps --x-assign unique --x-initial unique -j $(SLICE_JOBS) $(COVERAGE_FLAGS) $(SIM_FLAGS) $(sim_make_flags) \
+	  --timescale 1ps/1ps --x-assign unique --x-initial unique -j $(SLICE_JOBS) $(COVERAGE_FLAGS) $(SIM_FLAGS) \
+	  -MAKEFLAGS "OPT_FAST=$(SLICE_OPT) OPT_GLOBAL=$(SLICE_OPT)" \
 	  $(call slice_rtl,$*) -f rtl/blh_chk.f -f dv/slice/blh_slice_tb.f $(COVERAGE_SOURCES) \
 	  --top-module blh_slice_tb --Mdir $(SLICE_OUT)/$*/obj -o sim \
 	  > $(SLICE_OUT)/$*/build.log 2>&1 \
