@@ -48,6 +48,10 @@ KNOWN_SURVIVORS ?= M27,M84
 
 # Mutant rows run at once, one a core, each building with two jobs
 MUTANT_JOBS ?= $(NUM_CORES)
+# Wall-clock limit of one row in seconds, which the script scales for proofs,
+# top-level rows and unmutated runs. It is set for a machine whose every core
+# is busy, because only a failing row ever waits for it.
+MUTANT_TIMEOUT ?= 900
 MUTANT_OUT ?= $(BUILD_DIR)/mutants
 
 
@@ -97,7 +101,7 @@ mutants:
 	@start=$$(date +%s); \
 	python3 scripts/mutants.py check && \
 	COVERAGE=0 python3 scripts/mutants.py run --jobs $(MUTANT_JOBS) --known "$(KNOWN_SURVIVORS)" \
-	  --work $(MUTANT_OUT); \
+	  --timeout $(MUTANT_TIMEOUT) --work $(MUTANT_OUT); \
 	status=$$?; \
 	echo "=== mutants: wall time $$(( $$(date +%s) - start )) s with $(MUTANT_JOBS) jobs"; \
 	exit $$status
