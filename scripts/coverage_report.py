@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Code and functional coverage report"""
+# Code and functional coverage report
 
 import argparse
 import fnmatch
@@ -11,95 +11,53 @@ from pathlib import Path
 LINE_TARGET = 95.0
 STATE_TARGET = 100.0
 
-# FSMs covered through dv/coverage/blh_cov_binds.sv, in the order of their
-# ID there: source, enum type, state variable, the variable that the
-# next-state logic assigns and, when the enum lives elsewhere, its package
+# FSMs in the order of their number in dv/coverage/blh_cov_binds.sv: source,
+# enum, state variable, the variable the next-state logic assigns and the
+# package of an enum declared elsewhere
 FSMS = [
     ("rtl/slice/blh_part_seq.sv", "seq_state_e", "state_q", "state_d"),
     ("rtl/slice/blh_pat_seq.sv", "pat_state_e", "state_q", "state_d"),
     ("rtl/slice/blh_clk_ctrl.sv", "clk_state_e", "state_q", "state_d"),
     ("rtl/slice/blh_decomp.sv", "phase_e", "phase_q", "phase_q"),
     ("rtl/access/blh_snapshot.sv", "snap_state_e", "state_q", "state_q"),
-    ("rtl/sched/blh_sched_admit.sv", "snap_state_e", "snap_state_q", "snap_state_q",
-     "rtl/sched/blh_sched_pkg.sv"),
+    ("rtl/sched/blh_sched_admit.sv", "snap_state_e", "snap_state_q", "snap_state_q", "rtl/sched/blh_sched_pkg.sv"),
     ("rtl/diag/blh_diag.sv", "rerun_state_e", "rerun_state_q", "rerun_state_q"),
     ("rtl/access/blh_tap_bridge.sv", "core_state_e", "core_state_q", "core_state_q"),
     ("rtl/access/blh_tap_ctrl.sv", "tap_state_e", "state_q", "state_d"),
-    ("rtl/common/blh_reset_ctrl.sv", "reset_state_e", "state_q", "state_d"),
-]
-
-FUNCTIONAL_FILES = ("dv/coverage/blh_top_cov.sv", "dv/coverage/blh_slice_cov.sv",
-                    "dv/coverage/blh_cov_pkg.sv")
+    ("rtl/common/blh_reset_ctrl.sv", "reset_state_e", "state_q", "state_d")]
+FUNCTIONAL_FILES = ("dv/coverage/blh_top_cov.sv", "dv/coverage/blh_slice_cov.sv", "dv/coverage/blh_cov_pkg.sv")
 FSM_FILE = "dv/coverage/blh_cov_pkg.sv"
 TOP_FILE = "rtl/top/blh_lbist.sv"
-TOGGLE_FILE = "port_toggles.txt"
-
-# Abort bins that only the slice testbench can reach count from its runs too
-SLICE_FUNCTIONAL = ("abort_cg.abort_seq_cp.",)
 STATE_NAME = r"\b[A-Z][A-Z0-9_]*\b"
 
 
-def relative(path):
-    """Path of a source file relative to the repository."""
-    text = path.replace("\\", "/")
-    if text.startswith(("rtl/", "dv/")):
-        return text
-    marker = next((marker for marker in ("/rtl/", "/dv/") if marker in text), None)
-    return text[text.rfind(marker) + 1:] if marker else text
-
-
 def read_points(path):
-    """Coverage points of one verilator_coverage .dat file, as dicts with a count."""
+    """Points of a verilator_coverage .dat file, each a dict of its fields and count."""
     points = []
-    if not Path(path).is_file():
-        return points
-    for line in Path(path).read_text(encoding="utf-8", errors="replace").splitlines():
+    for line in Path(path).read_text(encoding="utf-8", errors="replace").splitlines() if Path(path).is_file() else []:
         if line.startswith("C '"):
             key, _, count = line[3:].rpartition("' ")
             fields = dict(item.partition("\x02")[::2] for item in key.split("\x01") if item)
-            fields.update(count=int(count), f=relative(fields.get("f", "")))
-            points.append(fields)
+            source = fields.get("f", "").replace("\\", "/")
+            if not source.startswith(("rtl/", "dv/")):
+                marker = next((marker for marker in ("/rtl/", "/dv/") if marker in source), None)
+                source = source[source.rfind(marker) + 1:] if marker else source
+            points.append(dict(fields, count=int(count), f=source))
     return points
 
 
-def scrub(directory, paths):
-    """Copy .dat files, dropping collector bins from files without a live collector."""
-    Path(directory).mkdir(parents=True, exist_ok=True)
+def scrub(folder, paths):
+    """Copy .dat files, dropping the covergroup bins of files without a live collector."""
+    Path(folder).mkdir(parents=True, exist_ok=True)
     for index, path in enumerate(paths):
         lines = Path(path).read_text(encoding="utf-8", errors="replace").splitlines(keepends=True)
         alive = [line for line in lines if "alive_cg.alive_cp.constructed" in line]
-        keep = lines
         if not (alive and alive[0].rstrip().endswith("' 1")):
-            keep = [line for line in lines if "v_covergroup/" not in line]
-            print(f"coverage: no collector in {path}, {len(lines) - len(keep)} covergroup bins dropped",
-                  file=sys.stderr)
-        target = Path(directory) / f"{index:03d}.dat"
-        target.write_text("".join(keep), encoding="utf-8")
-        print(target)
-
-
-def read_exclusions(path):
-    """Exclusion rules with a kind, a point pattern, an optional build and a reason each."""
-    rules, errors = [], []
-    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
-        parts = line.split(None, 2)
-        if not parts or parts[0].startswith("#"):
-            continue
-        if len(parts) < 3 or parts[0] not in ("line", "expr", "toggle", "fsm_state", "fsm_arc"):
-            errors.append(f"{path}:{number}: needs a kind, a point and a reason")
-            continue
-        prefix, _, rest = parts[1].partition(":")
-        build = prefix if parts[0] != "toggle" and prefix in ("small", "large") else None
-        rules.append({"kind": parts[0], "pattern": rest if build else parts[1], "build": build, "used": 0})
-    return rules, errors
-
-
-def excluded(rules, kind, name):
-    for rule in rules:
-        if rule["kind"] == kind and fnmatch.fnmatchcase(name, rule["pattern"]):
-            rule["used"] += 1
-            return True
-    return False
+            kept = [line for line in lines if "v_covergroup/" not in line]
+            print(f"coverage: no collector in {path}, {len(lines) - len(kept)} covergroup bins dropped", file=sys.stderr)
+            lines = kept
+        (Path(folder) / f"{index:03d}.dat").write_text("".join(lines), encoding="utf-8")
+        print(Path(folder) / f"{index:03d}.dat")
 
 
 def parse_fsm(source, enum_name, state_var, next_var, enum_source=None):
@@ -136,45 +94,30 @@ def parse_fsm(source, enum_name, state_var, next_var, enum_source=None):
         arcs |= {(origin, target) for line in lines[start:index] for target in targets(line) for origin in states}
         depth, current, index = 0, [], index + 1
         while index < len(lines) and not (depth == 0 and re.search(r"\bendcase\b", lines[index])):
-            line = lines[index]
-            label = re.match(r"\s*([A-Z][A-Z0-9_]*(\s*,\s*[A-Z][A-Z0-9_]*)*)\s*:(?!:)", line)
+            label = re.match(r"\s*([A-Z][A-Z0-9_]*(\s*,\s*[A-Z][A-Z0-9_]*)*)\s*:(?!:)", lines[index])
             if depth == 0 and label:
                 current = [name.strip() for name in label.group(1).split(",") if name.strip() in states]
-            elif depth == 0 and re.match(r"\s*default\s*:", line):
+            elif depth == 0 and re.match(r"\s*default\s*:", lines[index]):
                 current = []
-            arcs |= {(origin, target) for target in targets(line) for origin in current}
-            depth += len(re.findall(r"\bbegin\b", line)) + len(re.findall(r"\bcase\s*\(", line))
-            depth -= len(re.findall(r"\bend\b", line)) + len(re.findall(r"\bendcase\b", line))
+            arcs |= {(origin, target) for target in targets(lines[index]) for origin in current}
+            depth += len(re.findall(r"\bbegin\b|\bcase\s*\(", lines[index]))
+            depth -= len(re.findall(r"\bend\b|\bendcase\b", lines[index]))
             index += 1
         index += 1
 
-    # An FSM written as an if chain may go to any state it assigns
-    if not arcs:
-        arcs = {(origin, target) for target in targets(text) for origin in states}
+    # Let an FSM written as an if chain go to any state it assigns
+    arcs = arcs or {(origin, target) for target in targets(text) for origin in states}
     return states, {(origin, target) for origin, target in arcs if origin != target}
-
-
-def cover_name(hier):
-    """Short name of a cover property or covergroup bin."""
-    if "_cp." in hier:
-        _, point, bin_name = hier.split(".", 2)
-        return f"{point[:-3]}.{bin_name}"
-    return re.sub(r"^cover_", "", hier.split(".")[-1])
 
 
 def figure(hit, total):
     return f"{hit}/{total} {100.0 * hit / total:.1f}%" if total else "-"
 
 
-def meets(hit, total, target):
-    return not total or 100.0 * hit / total >= target
-
-
 def main():
     if len(sys.argv) > 2 and sys.argv[1] == "--scrub":
-        scrub(sys.argv[2], sys.argv[3:])
-        return 0
-    parser = argparse.ArgumentParser(description=__doc__)
+        return scrub(sys.argv[2], sys.argv[3:])
+    parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True, help="coverage folder with <build>.dat files")
     parser.add_argument("--builds", required=True, help="builds whose data was merged")
     parser.add_argument("--exclusions", required=True)
@@ -188,13 +131,30 @@ def main():
         counts[word == "FAIL"] += 1
         print(f"{word} {text}" + (" (known)" if word == "MISS" else ""))
 
-    rules, errors = read_exclusions(args.exclusions)
-    for error in errors:
-        verdict(False, error)
-    applied = [rule for rule in rules if rule["build"] is None or builds == [rule["build"]]]
-    print(f"coverage: {len(rules)} exclusions in {args.exclusions}, {len(applied)} apply to "
-          f"the {' and '.join(builds)} build data")
-    rules = applied
+    def excluded(kind, name):
+        for index, (rule_kind, pattern) in enumerate(rules):
+            if rule_kind == kind and fnmatch.fnmatchcase(name, pattern):
+                used.add(index)
+                return True
+        return False
+
+    # Read the exclusions, each a kind, a point and a reason. A line, expr or
+    # fsm point that starts with a build applies to that build's data alone.
+    rules, used, total = [], set(), 0
+    for number, line in enumerate(Path(args.exclusions).read_text().splitlines(), 1):
+        parts = line.split(None, 2)
+        if not parts or parts[0].startswith("#"):
+            continue
+        if len(parts) < 3 or parts[0] not in ("line", "expr", "toggle", "fsm_state", "fsm_arc"):
+            verdict(False, f"{args.exclusions}:{number}: needs a kind, a point and a reason")
+            continue
+        total += 1
+        build, _, rest = parts[1].partition(":")
+        if parts[0] == "toggle" or build not in ("small", "large"):
+            rules.append((parts[0], parts[1]))
+        elif builds == [build]:
+            rules.append((parts[0], rest))
+    print(f"coverage: {total} exclusions in {args.exclusions}, {len(rules)} apply to the {' and '.join(builds)} build data")
 
     # Check that every run of make test left its data, and sum the points of
     # both builds per source point, ignoring the instance
@@ -204,38 +164,38 @@ def main():
         missing = [path for path in expected if not Path(path).is_file()]
         for path in missing:
             print(f"coverage: missing {path}")
-        verdict(not missing, f"{build} build: {len(expected) - len(missing)} of {len(expected)} "
-                "runs wrote coverage data")
+        verdict(not missing, f"{build} build: {len(expected) - len(missing)} of {len(expected)} runs wrote coverage data")
         points = read_points(out / f"{build}.dat")
         print(f"coverage: {build} build, {len(points)} points from {out / f'{build}.dat'}")
         for point in points:
             if point.get("t") in ("line", "branch", "expr"):
-                merged[(point["t"], point["f"], int(point.get("l", 0)), point.get("n", ""), point.get("o", ""))] \
+                merged[point["t"], point["f"], int(point.get("l", 0)), point.get("n", ""), point.get("o", "")] \
                     += point["count"]
             elif point.get("t") in ("user", "covergroup"):
                 user[(point["f"], point.get("h", ""))] += point["count"]
+
+        # Count functional points from the top-level runs, and the abort bins
+        # that only the slice testbench reaches from the slice runs too
         for point in read_points(out / f"{build}_top.dat"):
             if point.get("t") in ("user", "covergroup") and point["f"].startswith(FUNCTIONAL_FILES) \
                     and "fsm_cg." not in point.get("h", ""):
                 functional[(point["f"], point.get("h", ""))] += point["count"]
         for point in read_points(out / f"{build}_slice.dat"):
             if point.get("t") in ("user", "covergroup") and point["f"] == FSM_FILE \
-                    and any(name in point.get("h", "") for name in SLICE_FUNCTIONAL):
+                    and "abort_cg.abort_seq_cp." in point.get("h", ""):
                 functional[(point["f"], point.get("h", ""))] += point["count"]
 
-    # Line and expression figures per RTL unit
+    # Sum line and expression figures per RTL unit
     units = defaultdict(lambda: {"line": [0, 0], "expr": [0, 0]})
     for (kind, source, line, _, comment), count in merged.items():
         group = "expr" if kind == "expr" else "line"
-        if not source.startswith("rtl/") or source.startswith("rtl/chk/") \
-                or excluded(rules, group, f"{source}:{line}"):
-            continue
-        units[source][group][0] += bool(count)
-        units[source][group][1] += 1
-        if not count:
-            uncovered.append(f"{source}:{line}: {kind} {comment}")
+        if source.startswith("rtl/") and not source.startswith("rtl/chk/") and not excluded(group, f"{source}:{line}"):
+            units[source][group][0] += bool(count)
+            units[source][group][1] += 1
+            if not count:
+                uncovered.append(f"{source}:{line}: {kind} {comment}")
 
-    # FSM states and arcs from the state and arc cover points
+    # Count FSM states and arcs from their cover points
     fsm_hits, fsms = defaultdict(int), {}
     for (point_file, hier), count in user.items():
         found = re.fullmatch(r"(?:__vlAnonCG_)?fsm_cg\.(state|arc)(\d*)_cp\.(state|arc)\[(\d+)\]", hier)
@@ -243,29 +203,25 @@ def main():
             fsm_hits[(found.group(1), 256 * int(found.group(2) or 0) + int(found.group(4)))] += count
     for fsm_id, (source, *fsm) in enumerate(FSMS):
         states, arcs = parse_fsm(source, *fsm)
-        state_hits = {name: fsm_hits[("state", fsm_id * 16 + value)] for name, value in states.items()}
         arc_hits = {(origin, target): fsm_hits[("arc", fsm_id * 256 + origin_value * 16 + target_value)]
                     for origin, origin_value in states.items() for target, target_value in states.items()}
         outside = {arc for arc, count in arc_hits.items() if count and arc not in arcs}
-        state_list = [name for name in states if not excluded(rules, "fsm_state", f"{source}:{name}")]
-        arc_list = sorted(arc for arc in arcs | outside
-                          if not excluded(rules, "fsm_arc", f"{source}:{arc[0]}->{arc[1]}"))
-        fsms[source] = (state_list, [name for name in state_list if not state_hits[name]],
+        state_list = [name for name in states if not excluded("fsm_state", f"{source}:{name}")]
+        arc_list = sorted(arc for arc in arcs | outside if not excluded("fsm_arc", f"{source}:{arc[0]}->{arc[1]}"))
+        fsms[source] = (state_list, [name for name in state_list if not fsm_hits[("state", fsm_id * 16 + states[name])]],
                         arc_list, [arc for arc in arc_list if not arc_hits[arc]], outside)
 
     # Print the unit table
-    print()
-    print("coverage: expression points come from the unit and slice runs, whose builds record them")
+    print("\ncoverage: expression points come from the unit and slice runs, whose builds record them")
     print(f"{'unit':32} {'line':>18} {'fsm state':>14} {'fsm arc':>16} {'expression':>18}")
     for source in sorted(set(units) | set(fsms)):
         state_list, unhit, arc_list, unhit_arcs, _ = fsms.get(source, ([], [], [], [], set()))
-        state_text = figure(len(state_list) - len(unhit), len(state_list)) if source in fsms else "-"
-        arc_text = figure(len(arc_list) - len(unhit_arcs), len(arc_list)) if source in fsms else "-"
-        print(f"{source[4:-3]:32} {figure(*units[source]['line']):>18} {state_text:>14} "
-              f"{arc_text:>16} {figure(*units[source]['expr']):>18}")
+        print(f"{source[4:-3]:32} {figure(*units[source]['line']):>18} "
+              f"{figure(len(state_list) - len(unhit), len(state_list)):>14} "
+              f"{figure(len(arc_list) - len(unhit_arcs), len(arc_list)):>16} {figure(*units[source]['expr']):>18}")
     print()
 
-    # Every module of the shipped file lists with procedural code must have line data
+    # Require line data of every module with procedural code in the shipped file lists
     listed = {entry for build in builds for entry in Path(f"rtl/blh_lbist_{build}.f").read_text().split()
               if entry.startswith("rtl/") and not entry.endswith("_pkg.sv")}
     for source in sorted(listed - set(units)):
@@ -278,11 +234,11 @@ def main():
     # Check the line and FSM state targets per unit
     for source in sorted(set(units) | set(fsms)):
         unit, (line_hit, line_total) = Path(source).stem, units[source]["line"]
-        verdict(line_total > 0 and meets(line_hit, line_total, LINE_TARGET),
+        verdict(line_total and 100.0 * line_hit / line_total >= LINE_TARGET,
                 f"{unit}: line {figure(line_hit, line_total)}, target {LINE_TARGET:.0f}%", unit)
         if source in fsms:
             state_list, unhit, arc_list, unhit_arcs, outside = fsms[source]
-            verdict(meets(len(state_list) - len(unhit), len(state_list), STATE_TARGET),
+            verdict(not state_list or 100.0 * (len(state_list) - len(unhit)) / len(state_list) >= STATE_TARGET,
                     f"{unit}: FSM state {figure(len(state_list) - len(unhit), len(state_list))}"
                     + (f", unhit {' '.join(unhit)}" if unhit else ""), unit)
             uncovered += [f"{source}: fsm_state {name}" for name in unhit]
@@ -292,26 +248,25 @@ def main():
             for origin, target in sorted(outside):
                 print(f"  arc {unit}: {origin} -> {target} taken outside the parsed next-state case")
 
-    # Toggle of every top-level port bit in each build, from the port monitor's records
+    # Check that every top-level port bit toggles both ways in each build, from the port monitor's records
     ports = re.findall(r"^\s*(?:input|output)\s+[^;()]*?\b(\w+)\s*,?\s*$", Path(TOP_FILE).read_text(), re.M)
     for build in builds:
         toggled, unread = defaultdict(int), []
         for path in (out / f"expected_{build}_top.txt").read_text().split():
-            record = Path(path).parent / TOGGLE_FILE
-            lines = record.read_text().splitlines() if record.is_file() else None
-            if lines is None:
+            record = Path(path).parent / "port_toggles.txt"
+            if not record.is_file():
                 unread.append(str(record))
-            for number, line in enumerate(lines or [], 1):
+            for number, line in enumerate(record.read_text().splitlines() if record.is_file() else [], 1):
                 found = re.fullmatch(r"(\w+\[\d+\]) (rise|fall) ([01])", line.strip())
                 if found:
-                    toggled[(found.group(1), found.group(2))] += int(found.group(3))
+                    toggled[found.group(1, 2)] += int(found.group(3))
                 else:
                     unread.append(f"{record}:{number}")
         for name in unread:
             print(f"coverage: port toggles not read from {name}")
         seen = {bit.split("[")[0] for bit, _ in toggled}
         counted = [(bit, direction, count) for (bit, direction), count in sorted(toggled.items())
-                   if not excluded(rules, "toggle", f"{build}:{bit}:{direction}")]
+                   if not excluded("toggle", f"{build}:{bit}:{direction}")]
         missing = [f"{bit} {direction}" for bit, direction, count in counted if not count]
         absent = [port for port in ports if port not in seen]
         uncovered += [f"{TOP_FILE}: toggle {build} {name}" for name in missing]
@@ -324,11 +279,14 @@ def main():
                 + (f", no data for {' '.join(absent)}" if absent else "")
                 + (f", {len(unread)} records missing or unread" if unread else ""))
 
-    # Functional cover points of the top-level runs merged over instances, and
-    # the checkers' cover points, which are reported only
+    # Check the functional cover points merged over instances, and list the checkers' unhit points
     bins, checker = defaultdict(int), defaultdict(int)
     for (source, hier), count in functional.items():
-        bins[(source, cover_name(hier))] += count
+        if "_cp." in hier:
+            _, point, bin_name = hier.split(".", 2)
+            bins[(source, f"{point[:-3]}.{bin_name}")] += count
+        else:
+            bins[(source, re.sub(r"^cover_", "", hier.split(".")[-1]))] += count
     for (source, hier), count in user.items():
         if source.startswith("rtl/chk/"):
             checker[(source, hier.split(".")[-1])] += count
@@ -347,9 +305,9 @@ def main():
     for source, name in checker_unhit:
         print(f"  unhit checker cover {name} in {source}")
 
-    for rule in rules:
-        if not rule["used"]:
-            print(f"coverage: exclusion {rule['kind']} {rule['pattern']} matched nothing")
+    for index, (kind, pattern) in enumerate(rules):
+        if index not in used:
+            print(f"coverage: exclusion {kind} {pattern} matched nothing")
     (out / "uncovered.txt").write_text("\n".join(uncovered) + "\n")
     print(f"coverage: {len(uncovered)} uncovered points listed in {out / 'uncovered.txt'}")
     print(f"{counts[0]} passed, {counts[1]} failed")
