@@ -581,8 +581,8 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   only in age, keeping the youngest. Its cap of 8,192 states held with a
   peak of 4,824 on the large build's seed 5, and the other seeds stay lower.
   That is measured on seeds 1 to 5, not shown for every seed.
-- `scripts/mutants.py` (470 lines, with its `draw` verb) and
-  `scripts/coverage_report.py` (360 lines) are still longer than a short
+- `scripts/mutants.py` (383 lines, with its `draw` verb) and
+  `scripts/coverage_report.py` (318 lines) are still longer than a short
   script that calls the tools.
 - Diag's fault-report slots and Access's freeze register are reset by
   `por_n` directly, so their release is not synchronized to `clk`. Their
