@@ -254,7 +254,7 @@ def run_one(row, work, timeout):
             env.update(OBJCACHE="ccache", CCACHE_DIR=os.path.join(ROOT, "build", "ccache"), CCACHE_BASEDIR=copy,
                        CCACHE_NOHASHDIR="1", CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
         command = ["make", "-C", copy, "--eval=.SECONDARY:", "COVERAGE=0", "TOP_PARALLEL=1", "TOP_OPT_FAST=-O0",
-                   "OPT_FAST=-O1", "OPT_SLOW=-O1", "OPT_GLOBAL=-O1", "VK_PCH_I_FAST=", "VK_PCH_I_SLOW=",
+                   "VK_PCH_I_FAST=", "VK_PCH_I_SLOW=",
                    "SIM_FLAGS=--output-groups 0", "TOP_KNOWN_FAILING=", "SLICE_KNOWN_FAILING=",
                    "SLICE_UNITS_KNOWN_FAILING="] + [f"{name}_TIMEOUT={timeout + 120}" for name in ("SLICE", "TOP", "TEST")]
         command += re.findall(r"\w+=(?:[\w-]+(?: (?![\w-]+=)[\w-]+)*)|\S+", test)
