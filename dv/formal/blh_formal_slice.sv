@@ -38,7 +38,8 @@ module blh_formal_slice
       .por_n       (por_n),
       .rst_n       (rst_n),
       .guard_freeze(guard_freeze),
-      .core_rst_n  (core_rst_n)
+      .core_rst_n  (core_rst_n),
+      .core_por_n  ()
   );
 
   // Carry the phase reference through the fabric's control stages. The

@@ -67,7 +67,6 @@ module blh_access
   logic tap_write_error;
   blh_reg_rsp_t read_rsp;
 
-  logic tck_por_rst_n;
   logic tck_rst_n;
   logic regacc_update;
   logic [REGACC_W-1:0] regacc_shift;
@@ -174,17 +173,12 @@ module blh_access
       .read_rsp       (read_rsp)
   );
 
-  // Combine the TAP resets. por_n is released through a synchronizer on clk,
-  // not on tck, because tck is normally stopped at power-up and a synchronizer
-  // on tck would hold the TAP in reset over the host's first two edges. The
-  // release is then asynchronous to tck, as that of trst_n is in IEEE 1149.1.
-  blh_reset_sync u_tck_por_sync (
-      .clk        (clk),
-      .async_rst_n(por_n),
-      .sync_rst_n (tck_por_rst_n)
-  );
-
-  assign tck_rst_n = trst_n && tck_por_rst_n;
+  // Combine the TAP resets. por_n arrives through the reset controller's
+  // synchronizer on clk, not on tck, because tck is normally stopped at
+  // power-up and a synchronizer on tck would hold the TAP in reset over the
+  // host's first two edges. The release is then asynchronous to tck, as that
+  // of trst_n is in IEEE 1149.1.
+  assign tck_rst_n = trst_n && por_n;
 
   // TAP and its handshake into the core
   blh_tap_ctrl u_tap (

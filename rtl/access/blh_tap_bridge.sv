@@ -72,9 +72,12 @@ module blh_tap_bridge
   // Bring the acknowledge into TCK. The request and this synchronizer are
   // reset by por_n only, so trst_n never withdraws an access that the core
   // may already hold. A withdrawn access could still be granted, and its late
-  // acknowledge would complete the TAP's next access early. Their release
-  // needs no synchronizer on tck, because no access starts before the TAP
-  // itself leaves reset.
+  // acknowledge would complete the TAP's next access early. They release
+  // with the TAP, from the same clk-synchronized por_n, so asynchronously to
+  // tck. The request keeps its reset value over the release, because no
+  // update can start before the TAP has left Test-Logic-Reset. Only the
+  // first acknowledge stage can meet a changing input there, and the second
+  // stage resolves it.
   blh_sync #(
       .STAGES(2),
       .RESET_VALUE(1'b1)

@@ -8,7 +8,8 @@ module blh_reset_ctrl #(
     input  logic por_n,
     input  logic rst_n,
     output logic guard_freeze,
-    output logic core_rst_n
+    output logic core_rst_n,
+    output logic core_por_n
 );
 
   localparam int unsigned COUNT_MAX = (FREEZE_LEAD > FREEZE_TRAIL) ? FREEZE_LEAD : FREEZE_TRAIL;
@@ -22,7 +23,7 @@ module blh_reset_ctrl #(
   // never let the partition guard sample outputs of logic that is clearing
   // asynchronously. Power-on reset starts in the hold state, so the guard is
   // frozen through the first core reset as well. Bit 0 of the state is
-  // core_rst_n, and both outputs come straight from flops.
+  // core_rst_n, and it and the freeze come straight from flops.
   typedef enum logic [2:0] {
     RESET_RUN    = 3'b001,
     RESET_FREEZE = 3'b011,
@@ -42,6 +43,16 @@ module blh_reset_ctrl #(
   logic warm_rst_sync_n;
   logic freeze_hold;
   logic freeze_q;
+
+  // Release the power-on reset of the central units through one
+  // synchronizer. It releases two edges after por_n rises, one edge before
+  // the core reset can, so a flop on it alone still sees its inputs held in
+  // reset.
+  blh_reset_sync u_por_sync (
+      .clk        (clk),
+      .async_rst_n(por_n),
+      .sync_rst_n (core_por_n)
+  );
 
   // Synchronize both edges of the warm reset
   blh_sync #(

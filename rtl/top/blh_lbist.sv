@@ -64,6 +64,7 @@ module blh_lbist
 
   // Warm reset sequencing
   logic reset_core_rst_n;
+  logic reset_core_por_n;
   logic reset_guard_freeze;
 
   // Access to scheduler
@@ -106,7 +107,8 @@ module blh_lbist
   blh_glb_cfg_t fabric_slice_glb_cfg;
   logic fabric_slice_phase_ref;
 
-  // Warm reset sequencer
+  // Warm reset sequencer. The central units take the power-on reset from its
+  // synchronizer, and each slice synchronizes its own.
   blh_reset_ctrl #(
       .FREEZE_LEAD (RESET_FREEZE_LEAD),
       .FREEZE_TRAIL(RESET_FREEZE_TRAIL)
@@ -115,13 +117,14 @@ module blh_lbist
       .por_n       (por_n),
       .rst_n       (rst_n),
       .core_rst_n  (reset_core_rst_n),
+      .core_por_n  (reset_core_por_n),
       .guard_freeze(reset_guard_freeze)
   );
 
   // Register access
   blh_access u_access (
       .clk                      (clk),
-      .por_n                    (por_n),
+      .por_n                    (reset_core_por_n),
       .rst_n                    (reset_core_rst_n),
       .guard_freeze             (reset_guard_freeze),
       .PSEL                     (PSEL),
@@ -182,7 +185,7 @@ module blh_lbist
   // Diagnosis and fail log
   blh_diag u_diag (
       .clk                      (clk),
-      .por_n                    (por_n),
+      .por_n                    (reset_core_por_n),
       .rst_n                    (reset_core_rst_n),
       .fabric_diag_record       (fabric_diag_record),
       .diag_fabric_record_credit(diag_fabric_record_credit),

@@ -109,7 +109,8 @@ module blh_formal_abort_bound
       .por_n       (por_n),
       .rst_n       (rst_n),
       .guard_freeze(guard_freeze),
-      .core_rst_n  (core_rst_n)
+      .core_rst_n  (core_rst_n),
+      .core_por_n  ()
   );
 
   // Synchronize the resets and register the freeze as the slice does

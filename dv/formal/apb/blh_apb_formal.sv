@@ -31,6 +31,7 @@ module blh_apb_formal
 
   logic guard_freeze;
   logic core_rst_n;
+  logic core_por_n;
   logic [DATA_W-1:0] PRDATA;
   logic PREADY;
   logic PSLVERR;
@@ -71,13 +72,14 @@ module blh_apb_formal
       .por_n       (por_n),
       .rst_n       (rst_n),
       .guard_freeze(guard_freeze),
-      .core_rst_n  (core_rst_n)
+      .core_rst_n  (core_rst_n),
+      .core_por_n  (core_por_n)
   );
 
   // The TAP runs on clk here, so both masters meet in every cycle pattern
   blh_access u_access (
       .clk                      (clk),
-      .por_n                    (por_n),
+      .por_n                    (core_por_n),
       .rst_n                    (core_rst_n),
       .guard_freeze             (guard_freeze),
       .PSEL                     (PSEL),

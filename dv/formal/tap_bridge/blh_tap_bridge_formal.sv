@@ -28,7 +28,7 @@ module blh_tap_bridge_formal
 
   logic guard_freeze;
   logic core_rst_n;
-  logic tck_por_rst_n;
+  logic core_por_n;
   logic tck_rst_n;
   logic regacc_update;
   logic [REGACC_W-1:0] regacc_shift;
@@ -53,16 +53,11 @@ module blh_tap_bridge_formal
       .por_n       (por_n),
       .rst_n       (rst_n),
       .guard_freeze(guard_freeze),
-      .core_rst_n  (core_rst_n)
+      .core_rst_n  (core_rst_n),
+      .core_por_n  (core_por_n)
   );
 
-  blh_reset_sync u_tck_por_sync (
-      .clk        (clk),
-      .async_rst_n(por_n),
-      .sync_rst_n (tck_por_rst_n)
-  );
-
-  assign tck_rst_n = trst_n && tck_por_rst_n;
+  assign tck_rst_n = trst_n && core_por_n;
 
   // Present an update as the TAP controller does, from tck flops
   always_ff @(posedge tck or negedge tck_rst_n) begin
@@ -82,7 +77,7 @@ module blh_tap_bridge_formal
       .regacc_shift   (regacc_shift),
       .regacc_status  (regacc_status),
       .clk            (clk),
-      .por_n          (por_n),
+      .por_n          (core_por_n),
       .rst_n          (core_rst_n),
       .guard_freeze   (guard_freeze),
       .tap_req        (tap_req),

@@ -7,14 +7,14 @@
 # proved together and abc pdr finds the invariant.
 
 [gold]
-read_slang -D SYNTHESIS --ignore-assertions rtl/common/blh_sync.sv rtl/common/blh_sync_hold.sv rtl/common/blh_reset_ctrl.sv --top blh_reset_ctrl
+read_slang -D SYNTHESIS --ignore-assertions rtl/common/blh_sync.sv rtl/common/blh_sync_hold.sv rtl/common/blh_reset_sync.sv rtl/common/blh_reset_ctrl.sv --top blh_reset_ctrl
 prep -top blh_reset_ctrl
 flatten
 async2sync
 sim -clock clk -resetn por_n -rstlen 1 -n 1 -w
 
 [gate]
-read_slang -D SYNTHESIS --ignore-assertions rtl/common/blh_sync.sv rtl/common/blh_sync_hold.sv mutant/rtl/common/blh_reset_ctrl.sv --top blh_reset_ctrl
+read_slang -D SYNTHESIS --ignore-assertions rtl/common/blh_sync.sv rtl/common/blh_sync_hold.sv rtl/common/blh_reset_sync.sv mutant/rtl/common/blh_reset_ctrl.sv --top blh_reset_ctrl
 prep -top blh_reset_ctrl
 flatten
 async2sync

@@ -13,6 +13,7 @@ module blh_reset_ctrl_tb;
   logic rst_n;
   logic guard_freeze;
   logic core_rst_n;
+  logic core_por_n;
 
   // Reference state
   logic model_sync_first;
@@ -22,6 +23,7 @@ module blh_reset_ctrl_tb;
   logic model_leading;
   logic model_thawing;
   logic model_valid = 1'b0;
+  int unsigned model_por_edges;
   int unsigned model_lead;
   int unsigned model_trail;
 
@@ -31,6 +33,7 @@ module blh_reset_ctrl_tb;
   int reassert_in_trail;
   int pulses_in_lead;
   int por_pulses;
+  int por_releases;
 
   blh_reset_ctrl #(
       .FREEZE_LEAD (FREEZE_LEAD),
@@ -40,7 +43,8 @@ module blh_reset_ctrl_tb;
       .por_n       (por_n),
       .rst_n       (rst_n),
       .guard_freeze(guard_freeze),
-      .core_rst_n  (core_rst_n)
+      .core_rst_n  (core_rst_n),
+      .core_por_n  (core_por_n)
   );
 
   initial begin
@@ -96,6 +100,17 @@ module blh_reset_ctrl_tb;
     end
   end
 
+  // Count the edges since por_n rose. The central power-on reset releases
+  // after the second.
+  always @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      model_por_edges = 0;
+    end else if (model_por_edges < 2) begin
+      model_por_edges++;
+      if (model_por_edges == 2) por_releases++;
+    end
+  end
+
   // Compare outputs halfway through each cycle
   always @(negedge clk) begin
     if (model_valid && (guard_freeze !== model_freeze || core_rst_n !== model_core_rst_n)) begin
@@ -103,12 +118,17 @@ module blh_reset_ctrl_tb;
                core_rst_n, model_freeze, model_core_rst_n);
       errors++;
     end
+    if (model_valid && core_por_n !== (por_n && model_por_edges == 2)) begin
+      $display("ERROR at %0t: core_por_n %b after %0d edges with por_n %b", $time, core_por_n,
+               model_por_edges, por_n);
+      errors++;
+    end
   end
 
   // Check the core reset and the freeze one step after power-on reset asserts
   always @(negedge por_n) begin
     #1;
-    if (guard_freeze !== 1'b1 || core_rst_n !== 1'b0) begin
+    if (guard_freeze !== 1'b1 || core_rst_n !== 1'b0 || core_por_n !== 1'b0) begin
       $display("ERROR at %0t: por_n did not reset the core behind a freeze at once", $time);
       errors++;
     end
@@ -130,6 +150,7 @@ module blh_reset_ctrl_tb;
     reassert_in_trail = 0;
     pulses_in_lead = 0;
     por_pulses = 0;
+    por_releases = 0;
     por_n = 1'b1;
     rst_n = 1'b1;
     #1;
@@ -183,11 +204,13 @@ module blh_reset_ctrl_tb;
     $display(
         "%0d warm resets, %0d re-asserted in the trailing freeze, %0d pulses in the lead, %0d power-on resets",
         warm_resets, reassert_in_trail, pulses_in_lead, por_pulses);
-    if (warm_resets < 1000 || reassert_in_trail == 0 || pulses_in_lead == 0 || por_pulses == 0) begin
+    $display("%0d releases of the central power-on reset", por_releases);
+    if (warm_resets < 1000 || reassert_in_trail == 0 || pulses_in_lead == 0 || por_pulses == 0 ||
+        por_releases <= 1) begin
       $display("ERROR: stimulus missed a sequence corner");
       errors++;
     end
-    if (!core_rst_n || guard_freeze) begin
+    if (!core_rst_n || guard_freeze || !core_por_n) begin
       $display("ERROR: sequencer did not return to run");
       errors++;
     end

@@ -64,7 +64,8 @@ module blh_part_seq_tb;
       .por_n       (por_n),
       .rst_n       (warm_rst_n),
       .guard_freeze(guard_freeze),
-      .core_rst_n  (core_rst_n)
+      .core_rst_n  (core_rst_n),
+      .core_por_n  ()
   );
 
   // Run configuration with the scan-enable depth under test, every domain 1:1

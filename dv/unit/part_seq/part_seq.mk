@@ -9,6 +9,7 @@ PART_SEQ_OUT ?= build/part_seq
 PART_SEQ_SRC = rtl/blh_pkg.sv \
 	rtl/common/blh_sync.sv \
 	rtl/common/blh_sync_hold.sv \
+	rtl/common/blh_reset_sync.sv \
 	rtl/common/blh_reset_ctrl.sv \
 	rtl/slice/blh_part_guard.sv \
 	rtl/slice/blh_part_seq.sv \
