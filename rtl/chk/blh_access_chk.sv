@@ -8,6 +8,7 @@ module blh_access_chk
     input logic por_n,
     input logic rst_n,
     input logic guard_freeze,
+    input logic guard_freeze_in,
 
     // APB4
     input logic                                        PSEL,
@@ -453,6 +454,11 @@ module blh_access_chk
   // flops it clears keep their random initial values until their clock runs.
   assign tap_reset_view = tck_reset_active && tap_logic_reset && !tdo_en;
 
+  // The freeze register leaves the power-on reset with its input still at
+  // the reset value, so it stays frozen through the release
+  freeze_held_over_por_release :
+  assert property (@(posedge clk) $fell(power_on_active) |-> guard_freeze_in && guard_freeze);
+
   // Core reset reaches the TAP view without a synchronizer delay
   bridge_core_reset_seen :
   assert property (@(posedge clk) disable iff (power_on_active) $rose(
@@ -561,6 +567,7 @@ bind blh_access blh_access_chk access_chk (
     .por_n                    (por_n),
     .rst_n                    (rst_n),
     .guard_freeze             (guard_freeze_q),
+    .guard_freeze_in          (guard_freeze),
     .PSEL                     (PSEL),
     .PENABLE                  (PENABLE),
     .PWRITE                   (PWRITE),

@@ -19,9 +19,11 @@ bind blh_reset_ctrl blh_reset_ctrl_chk #(
     .FREEZE_LEAD (FREEZE_LEAD),
     .FREEZE_TRAIL(FREEZE_TRAIL)
 ) reset_ctrl_chk (
-    .clk         (clk),
-    .por_n       (por_n),
-    .rst_n       (rst_n),
-    .guard_freeze(guard_freeze),
-    .core_rst_n  (core_rst_n)
+    .clk          (clk),
+    .por_n        (por_n),
+    .rst_n        (rst_n),
+    .guard_freeze (guard_freeze),
+    .core_rst_n   (core_rst_n),
+    .core_por_n   (core_por_n),
+    .sequence_held((state_d == state_q) && !count_en)
 );

@@ -5,6 +5,7 @@ module blh_diag_chk
   import blh_pkg::*;
 (
     input logic                           clk,
+    input logic                           por_n,
     input logic                           rst_n,
     input logic                           record_valid,
     input logic                           log_push_ready,
@@ -29,18 +30,21 @@ module blh_diag_chk
 
   localparam int unsigned DROP_MAX = 65535;
 
+  logic power_on_active;
   logic reset_active;
+  logic [NUM_PARTITIONS-1:0] report_taken;
   int unsigned drops_seen_q;
   int unsigned drops_lagged_q;
   int unsigned drops_total;
 
   // Sample the reset through a net of its own, so lint does not take the
   // checker for a synchronous user of the block's asynchronous reset.
+  assign power_on_active = !por_n;
   assign reset_active = !rst_n;
 
   // Count the drops independently, saturated as the register is. The
   // register sums the slices in a stage of its own, so it lags by one more.
-  assign drops_total  = drops_seen_q + int'($countones(record_dropped));
+  assign drops_total = drops_seen_q + int'($countones(record_dropped));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -70,6 +74,27 @@ module blh_diag_chk
   // One report slot per partition, never overwritten
   report_slot_free :
   assert property ((report_new & report_valid_q) == '0);
+
+  // A slot fills only from a run end and empties only when the safety
+  // manager takes its report, so a warm reset keeps it
+  always_comb begin
+    report_taken = '0;
+    report_taken[fault_partition] = fault_valid && fault_ready;
+  end
+
+  report_slot_fills_on_end :
+  assert property (disable iff (power_on_active) (report_valid_q & ~$past(
+      report_valid_q
+  )) == $past(
+      report_new & ~report_valid_q
+  ));
+
+  report_slot_empties_when_taken :
+  assert property (disable iff (power_on_active) (~report_valid_q & $past(
+      report_valid_q
+  )) == $past(
+      report_taken & report_valid_q & ~report_new
+  ));
 
   // At most one rerun granted, and only when none is in progress
   rerun_grant_single :
@@ -114,6 +139,7 @@ endmodule
 
 bind blh_diag blh_diag_chk diag_chk (
     .clk            (clk),
+    .por_n          (por_n),
     .rst_n          (rst_n),
     .record_valid   (fabric_diag_record_q.valid),
     .log_push_ready (log_push_ready || log_direct),

@@ -8,17 +8,23 @@ module blh_reset_ctrl_chk #(
     input logic por_n,
     input logic rst_n,
     input logic guard_freeze,
-    input logic core_rst_n
+    input logic core_rst_n,
+    input logic core_por_n,
+    input logic sequence_held
 );
 
   // Cycles from a steady warm reset level to the core reset
   localparam int unsigned ASSERT_BOUND = FREEZE_LEAD + 4;
   localparam int unsigned RELEASE_BOUND = FREEZE_LEAD + 4;
 
+  // Edges at which por_n is high before the central power-on reset releases
+  localparam int unsigned POR_RELEASE_EDGES = 2;
+
   default clocking @(posedge clk);
   endclocking
 
   logic por_active;
+  logic [1:0] por_edges_q;
 
   // Sample the reset through a net of its own, so lint does not take the
   // checker for a synchronous user of the block's asynchronous reset.
@@ -29,6 +35,30 @@ module blh_reset_ctrl_chk #(
   // Hold the core in reset behind a frozen guard under power-on reset
   por_holds_frozen :
   assert property (disable iff (1'b0) por_active |-> !core_rst_n && guard_freeze);
+
+  // Count the edges since por_n rose
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      por_edges_q <= '0;
+    end else if (por_edges_q != 2'(POR_RELEASE_EDGES)) begin
+      por_edges_q <= por_edges_q + 1'b1;
+    end
+  end
+
+  // Central power-on reset asserts with por_n and releases on the second edge
+  core_por_follows_por :
+  assert property (disable iff (1'b0)
+      core_por_n == (!por_active && por_edges_q == 2'(POR_RELEASE_EDGES)));
+
+  // Flops on the power-on reset alone leave it while the core reset and the
+  // freeze still hold their inputs
+  core_por_releases_in_core_reset :
+  assert property ($rose(core_por_n) |-> !core_rst_n && guard_freeze);
+
+  // The sequencer's own flops leave por_n unsynchronized, so their next
+  // state must equal their reset state at the first edge after it rises
+  sequence_held_over_por_release :
+  assert property (por_edges_q == '0 |-> sequence_held);
 
   // Core reset only behind a settled freeze, which rises a cycle before the
   // lead count starts

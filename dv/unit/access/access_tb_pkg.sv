@@ -2274,7 +2274,9 @@ package access_tb_pkg;
       repeat (4) @(negedge vif.clk);
       check(vif.tdo_en, "tdo_en high in Shift-DR of BYPASS before por_n");
 
-      // Hold por_n low with trst_n high and tck stopped
+      // Hold por_n low with trst_n high and tck stopped, frozen as the reset
+      // controller keeps Access under a power-on reset
+      vif.guard_freeze = 1;
       vif.por_n = 0;
       vif.rst_n = 0;
       model.warm_reset();
@@ -2295,6 +2297,7 @@ package access_tb_pkg;
       $display("[access] first DR scan after por_n: %h", shifted[31:0]);
       check(shifted[31:0] == IDCODE_VALUE, $sformatf(
             "first DR scan after por_n %h, expected IDCODE %h", shifted[31:0], IDCODE_VALUE));
+      vif.guard_freeze = 0;
       tap.ir_scan(4'b1000, captured);
       tap_read_checked(A_LOCK, "TAP read after por_n");
     endtask
