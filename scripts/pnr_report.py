@@ -28,7 +28,10 @@ BLOCKS = {
 # Ports of a large central block that leave the subsystem. They meet the
 # SoC, not a neighbouring block, so no budget is shared across a cut there.
 # The port budget of the block's SDC times them, so the check lists them
-# apart and does not fail on them.
+# apart and does not fail on them. The por_n of Access comes from the reset
+# controller's synchronizer, which passes the subsystem's por_n straight on
+# as it asserts, and Access gates it with trst_n into the TAP reset, so it
+# stays with the TAP ports. The por_n of Diag is checked as a reset.
 TOP_LEVEL_PORTS = {
     "access": ("por_n", "PSEL", "PENABLE", "PWRITE", "PADDR", "PWDATA", "PSTRB", "PPROT",
                "PRDATA", "PREADY", "PSLVERR", "tms", "tdi", "tdo", "tdo_en", "trst_n"),

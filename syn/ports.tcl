@@ -91,12 +91,12 @@ proc blh_tap_constraints {tck_period} {
   # through the release edge, so the release needs no recovery or removal check.
   set_false_path -from [get_ports trst_n]
 
-  # por_n reaches the TCK flops only asynchronously. Its assertion clears
-  # them through the TAP reset and the bridge's core-state synchronizer,
-  # whose outputs pass it straight on, and its release is held back there
-  # until the clk reset synchronizer lets go. The bridge flops that por_n
-  # releases directly either keep their reset value over the release or are
-  # synchronizer stages. Time none of it against tck.
+  # por_n reaches the TCK flops only asynchronously. It passes the central
+  # power-on reset synchronizer on clk, which passes the assertion straight
+  # on and releases from a clk flop, and then the TAP reset and the bridge's
+  # core-state synchronizer. The release is asynchronous to tck however it
+  # is timed, and every bridge flop on tck keeps its reset value over it or
+  # is a synchronizer stage. Time none of it against tck.
   set_false_path -from [get_ports por_n] -to [get_clocks tck]
 
   # The TAP handshake carries bundled data between clk and tck. Bound every

@@ -70,9 +70,10 @@ through reset, while the other partitions keep running.
 - One slice module for every position, ready to be hardened once and placed
   as a macro. Its partition index arrives on `top_slice_part_index`, every
   fabric-facing port is registered inside the slice, and each slice has its
-  own reset synchronizers. The round trip between a central unit and a slice
-  is `FABRIC_ROUND_TRIP` in `blh_pkg` (4 cycles small, 6 large), and every
-  window that depends on it is derived from it.
+  own reset synchronizers. The central units take their power-on reset from
+  the one synchronizer in the reset controller. The round trip between a
+  central unit and a slice is `FABRIC_ROUND_TRIP` in `blh_pkg` (4 cycles
+  small, 6 large), and every window that depends on it is derived from it.
 - Every central unit registers each input that comes from another central
   unit (`UNIT_PORT_STAGES`), so the large central units can be laid out as
   blocks cut only between flops. The snapshot request is held until Access
@@ -584,10 +585,6 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
 - `scripts/mutants.py` (470 lines, with its `draw` verb) and
   `scripts/coverage_report.py` (360 lines) are still longer than a short
   script that calls the tools.
-- Diag's fault-report slots and Access's freeze register are reset by
-  `por_n` directly, so their release is not synchronized to `clk`. Their
-  inputs hold the reset value while `por_n` releases, which is what keeps
-  that safe, and no checker asserts it.
 - The compactor unit test takes its expected lanes from `blh_pkg`'s
   `compactor_lane` function, which the design also uses.
 - In `dr09_boundaries`, a partition whose intervals are too short to hide a
