@@ -603,15 +603,6 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
 - `scripts/mutants.py` (383 lines, with its `draw` verb) and
   `scripts/coverage_report.py` (318 lines) are still longer than a short
   script that calls the tools.
-<<<<<<< HEAD
-- Diag's fault-report slots and Access's freeze register are reset by
-  `por_n` directly, so their release is not synchronized to `clk`. Their
-  inputs hold the reset value while `por_n` releases, which is what keeps
-  that safe, and no checker asserts it.
-=======
-- The compactor unit test takes its expected lanes from `blh_pkg`'s
-  `compactor_lane` function, which the design also uses.
->>>>>>> porsync
 - In `dr09_boundaries`, a partition whose intervals are too short to hide a
   table prefetch (7 and 9 cycles) loses up to 22 cycles (small) and 17
   (large) at a boundary while sixteen slices prefetch together. The
