@@ -43,8 +43,9 @@ Variable                    Meaning
 ``COVERAGE_EXCLUSIONS``     Exclusion file, ``dv/coverage/exclusions.txt``
 ``SIM_FLAGS``               Further Verilator flags of every testbench build,
                             empty by default
-``SIM_OPT``                 C++ optimization of the unit, slice and sample
-                            builds, ``-O1``
+``SIM_OPT``                 C++ optimization of the unit and sample
+                            builds, ``-O0`` (the slice build takes
+                            ``SLICE_OPT``, ``-O1``)
 =========================== ==================================================
 
 Failing runs

@@ -214,7 +214,8 @@ equivalent with eqy, and M78's row runs an `sby` proof on the mutated copy.
 
 `scripts/mutants.py run` runs each test once unmutated, then every row of
 that test on its own copy of the repository. The copies build without
-coverage, at `-O1` and the top level at `-O0`, each C++ file alone and
+coverage, at each testbench's own optimization level and the top level at
+`-O0`, each C++ file alone and
 without a precompiled header, and through ccache (cache in `build/ccache`),
 so a row compiles only the files that its fault changes. Unmutated runs that
 share a build run one after another, so that only the first compiles it, and
