@@ -32,6 +32,11 @@ gold-nomatch *u_arb.*
 [partition *]
 amend pending_q req_q
 
+# Induction first, then the sby strategy for what it leaves
+[strategy sat]
+use sat
+depth 4
+
 [strategy sby]
 use sby
 depth 4

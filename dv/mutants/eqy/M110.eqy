@@ -63,6 +63,11 @@ join diag.diag_access_result
 join sm_result
 join diag.sm_result
 
+# Induction first, then the sby strategy for what it leaves
+[strategy sat]
+use sat
+depth 4
+
 [strategy sby]
 use sby
 depth 4

@@ -43,6 +43,11 @@ amend merge_busy ram_partition
 amend merge_busy ram_index
 amend merge_busy ram_write_data
 
+# Induction first, then the sby strategy for what it leaves
+[strategy sat]
+use sat
+depth 4
+
 [strategy sby]
 use sby
 depth 4

@@ -40,6 +40,11 @@ join compactor.comp_up_ate_out_q2
 join compactor.lanes
 join compactor.folded
 
+# Induction first, then the sby strategy for what it leaves
+[strategy sat]
+use sat
+depth 4
+
 [strategy sby]
 use sby
 depth 4

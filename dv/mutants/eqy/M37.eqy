@@ -30,6 +30,11 @@ gold-nomatch *state_d
 [partition *]
 amend busy state_q
 
+# Induction first, then the sby strategy for what it leaves
+[strategy sat]
+use sat
+depth 4
+
 [strategy sby]
 use sby
 depth 4

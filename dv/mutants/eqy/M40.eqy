@@ -43,6 +43,11 @@ join u_crc.crc
 [partition *]
 amend state_q read_issue
 
+# Induction first, then the sby strategy for what it leaves
+[strategy sat]
+use sat
+depth 4
+
 [strategy sby]
 use sby
 depth 4

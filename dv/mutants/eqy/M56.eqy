@@ -26,6 +26,11 @@ gold-nomatch *state_q
 gold-nomatch *state_d
 gold-nomatch *count_en
 
+# Induction first, then the sby strategy for what it leaves
+[strategy sat]
+use sat
+depth 4
+
 [strategy sby]
 use sby
 depth 4

@@ -25,6 +25,11 @@ gold-nomatch *masked
 gold-nomatch *first_masked
 gold-nomatch *first_any
 
+# Induction first, then the sby strategy for what it leaves
+[strategy sat]
+use sat
+depth 4
+
 [strategy sby]
 use sby
 depth 4
