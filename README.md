@@ -330,41 +330,32 @@ macro's cell accepts none.
 
 Set `FLOW_HOME` to the flow's `flow` folder. Results go to `build/pnr/`.
 
-The small slice and the small top were laid out again from the RTL of
-commit `4cbaa35`, before the shadow window RAM and the later Access,
-scheduler and slice changes of this release, with the port budget and
-floorplan above. The
-machine ran at a load of 20 to 34 on its 8 cores during these runs, and
-neither reached the end of detailed routing in the time available. Their
-figures below were measured by the layout summary (`syn/final_report.tcl`)
-on the database of the last finished stage, with parasitics estimated from
-placement, so they are not sign-off figures. The large slice and the older
-small slice figures come from the RTL before the unit port registers, the
-APB freeze change and the kept run end, with the insertion-based port budget.
+The small slice was laid out from this release's slice RTL and meets every
+target after detailed routing, with no router DRC violation and no unrouted
+net. Hold repair in clock tree synthesis inserted 2,209 buffers, nearly all
+on the ports, where the 40 ps margin asks for more than a flop's
+clock-to-output. Detailed routing left 5,590 violations after its first pass
+and none after its fourth. The run took 2 hours 47 minutes on three threads
+while other jobs shared the machine.
 
-The small slice was placed, its clock tree built and it was globally routed.
-Hold repair in clock tree synthesis inserted 1,950 buffers, nearly all on the
-ports, where the 40 ps margin asks for more than a flop's clock-to-output.
-Detailed routing was stopped in its second pass: the first pass left 5,562
-violations and the second was at 4,098 when 40% done.
-
-| Small slice after global routing (`make pnr-slice-small`) | WC | BC |
+| Small slice, routed (`make pnr-slice-small`, `make pnr-report`) | WC | BC |
 |---|---|---|
-| `clk` setup WNS / TNS | +174.6 ps / 0 | +653.4 ps / 0 |
-| `clk` hold WNS / TNS | +62.0 ps / 0 | +40.0 ps / 0 |
-| Power | 6.32 mW | 10.40 mW |
+| `clk` setup WNS / TNS | +148.0 ps / 0 | +656.2 ps / 0 |
+| `clk` hold WNS / TNS | +59.8 ps / 0 | +32.2 ps / 0 |
+| Power | 6.25 mW | 10.00 mW |
 
-The block has 25,683 cells in 3,547 um2 (44.8% utilization) at that stage.
-The earlier routed small slice, from the older RTL, met every target:
+The block has 26,082 cells in 3,569 um2 (44.9% utilization).
 
-| Small slice, older RTL, routed (`make pnr-slice-small`, `make pnr-report`) | WC | BC |
-|---|---|---|
-| `clk` setup WNS / TNS | +259.4 ps / 0 | +623.3 ps / 0 |
-| `clk` hold WNS / TNS | +81.7 ps / 0 | +1.2 ps / 0 |
-| Power | 6.09 mW | 9.76 mW |
-
-It had 27,044 cells in 3,634 um2 (46.2% utilization), no router DRC
-violation and no unrouted net.
+The small top was laid out from the RTL of commit `4cbaa35`, before the
+shadow window RAM and the later Access, scheduler and slice changes of this
+release, with the port budget and floorplan above. The machine ran at a
+load of 20 to 34 on its 8 cores during that run, and it did not reach
+detailed routing in the time available. Its figures below were measured by
+the layout summary (`syn/final_report.tcl`) on the database of the last
+finished stage, with parasitics estimated from placement, so they are not
+sign-off figures. The large slice figures come from the RTL before the unit
+port registers, the APB freeze change and the kept run end, with the
+insertion-based port budget.
 
 The small top (`make pnr-small`) now passes clock tree synthesis, where both
 earlier runs failed detailed placement (DPL-0036) after hold repair. Because
@@ -499,10 +490,6 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   placement, and after its global routing from resizing onward), not the
   routed slice's abstract. The routed small build therefore does not exist,
   and the gate-level run on it (`make gls-small`) has not been done.
-- The small slice of commit `4cbaa35` was stopped in detailed routing, in its
-  second pass with 4,098 violations left at 40%, because the loaded machine
-  could not finish it in time. After global routing it meets setup
-  and hold at both corners with placement parasitics.
 - The large slice misses hold at BC by 2.7 ps (TNS -6.5 ps) after detailed
   routing and meets every other target (`make pnr-slice-large`). It needed
   three runs, because the first two were stopped by the out-of-memory killer
