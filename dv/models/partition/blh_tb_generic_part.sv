@@ -6,7 +6,8 @@ module blh_tb_generic_part
     parameter int unsigned NUM_CHAINS = blh_build_pkg::NUM_CHAINS,
     parameter int unsigned MAX_LEN = blh_build_pkg::MAX_CHAIN_LEN,
     parameter int unsigned NUM_DOMAINS = blh_build_pkg::NUM_DOMAINS,
-    parameter int unsigned NUM_TP = 8
+    parameter int unsigned NUM_TP = 8,
+    parameter string NAME = "partition"
 ) (
     input logic clk,
     input logic por_n,
@@ -20,32 +21,112 @@ module blh_tb_generic_part
     output logic [NUM_CHAINS-1:0] scan_out,
     input logic clamp,
     input logic [MISSION_BUS_W-1:0] bus_in,
-    output logic [MISSION_BUS_W-1:0] bus_out,
     input blh_tb_part_knobs_t knobs,
-    output logic [NUM_CHAINS-1:0][MAX_LEN-1:0] flops,
+    input logic load_check,
     output logic capture_edge,
     output logic [31:0] window,
     output int unsigned mission_errors,
-    output int unsigned neighbour_errors
+    output int unsigned neighbour_errors,
+    output int unsigned load_errors
 );
 
-  typedef logic [MAX_LEN-1:0] chain_t;
+  localparam int unsigned GROUP = NUM_CHAINS / NUM_DOMAINS;
 
-  logic [NUM_CHAINS-1:0][MAX_LEN-1:0] shadow;
+  typedef logic [MAX_LEN-1:0] chain_t;
+  typedef logic [GROUP-1:0] column_t;
+
+  // Every state is held as columns, one per flop position and domain, where
+  // bit k is chain d + NUM_DOMAINS * k of domain d. Each domain's columns form
+  // a ring whose head is position 0, so that a shift moves the head and a
+  // clock step costs a few column writes instead of a pass over every chain.
+  // Positions at and above a ring's clean mark are known to be 0.
+  column_t flop_q[NUM_DOMAINS*MAX_LEN];
+  column_t shadow_q[NUM_DOMAINS*MAX_LEN];
+  column_t load_q[NUM_DOMAINS*MAX_LEN];
+  int unsigned flop_head_q[NUM_DOMAINS] = '{default: 0};
+  int unsigned shadow_head_q[NUM_DOMAINS] = '{default: 0};
+  int unsigned load_head_q = 0;
+  int unsigned flop_clean_q[NUM_DOMAINS] = '{default: MAX_LEN};
+  int unsigned shadow_clean_q[NUM_DOMAINS] = '{default: MAX_LEN};
+  int unsigned load_clean_q = MAX_LEN;
+
+  // Domains whose flops equal the mission reference below same_len_q
+  logic [NUM_DOMAINS-1:0] same_q = '0;
+  int unsigned same_len_q = 0;
+
+  column_t scan_column[NUM_DOMAINS];
+  column_t out_column[NUM_DOMAINS];
+  column_t bus_column[NUM_DOMAINS];
+  column_t tp_column[NUM_DOMAINS];
   int unsigned len;
   chain_t len_mask;
   logic scan_seen_q;
   logic window_counted_q;
   logic [31:0] window_count_q;
-  logic [MISSION_BUS_W-1:0] expected_bus;
+
+  if (NUM_CHAINS % NUM_DOMAINS != 0) begin : g_bad_group
+    initial
+      $fatal(1, "%s: %0d chains do not split into %0d domains", NAME, NUM_CHAINS, NUM_DOMAINS);
+  end
 
   assign len = (knobs.chain_len == 0) ? 1 : int'(knobs.chain_len);
   assign len_mask = (len >= MAX_LEN) ? '1 : (chain_t'(1) << len) - 1;
 
-  // Drive position 0 of every chain
-  for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_scan_out
-    assign scan_out[c] = flops[c][0];
+  // Map the chains onto the columns
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
+    assign out_column[d] = flop_q[d*MAX_LEN+flop_head_q[d]];
+    for (genvar k = 0; k < GROUP; k++) begin : g_chain
+      assign scan_column[d][k] = scan_in[d+NUM_DOMAINS*k];
+      assign scan_out[d+NUM_DOMAINS*k] = out_column[d][k];
+      assign bus_column[d][k] = bus_in[(d+NUM_DOMAINS*k)%MISSION_BUS_W];
+      assign tp_column[d][k] = tp_en[(d+NUM_DOMAINS*k)%8];
+    end
   end
+
+  // Return the index of a position in a domain's ring
+  function automatic int unsigned at(input int unsigned domain, input int unsigned head,
+                                     input int unsigned position);
+    return domain * MAX_LEN + (head + position) % MAX_LEN;
+  endfunction
+
+  // Return one chain of a state, bit p from position p
+  function automatic chain_t chain_of(input column_t state[NUM_DOMAINS*MAX_LEN],
+                                      input int unsigned head, input int unsigned chain);
+    chain_t value;
+    for (int unsigned p = 0; p < MAX_LEN; p++) begin
+      value[p] = state[at(chain%NUM_DOMAINS, head, p)][chain/NUM_DOMAINS];
+    end
+    return value;
+  endfunction
+
+  // Return the chains of a domain whose flops differ from the mission reference
+  function automatic column_t mission_differs(input int unsigned domain);
+    column_t differs;
+    differs = '0;
+    for (int unsigned p = 0; p < len; p++) begin
+      differs |= flop_q[at(domain, flop_head_q[domain], p)] ^
+          shadow_q[at(domain, shadow_head_q[domain], p)];
+    end
+    return differs;
+  endfunction
+
+  // Fold the chain ends of the flops or of the mission reference onto the bus
+  function automatic logic [MISSION_BUS_W-1:0] fold(input bit reference);
+    logic [MISSION_BUS_W-1:0] bus;
+    column_t ends[NUM_DOMAINS];
+    for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+      if (reference) begin
+        ends[d] = shadow_q[at(d, shadow_head_q[d], 0)] ^ shadow_q[at(d, shadow_head_q[d], len-1)];
+      end else begin
+        ends[d] = flop_q[at(d, flop_head_q[d], 0)] ^ flop_q[at(d, flop_head_q[d], len-1)];
+      end
+    end
+    bus = '0;
+    for (int unsigned c = 0; c < NUM_CHAINS; c++) begin
+      bus[c%MISSION_BUS_W] ^= ends[c%NUM_DOMAINS][c/NUM_DOMAINS];
+    end
+    return bus;
+  endfunction
 
   // Number capture windows from the first one after leaving service
   assign capture_edge = |edge_strobe && !scan_en && clamp && scan_seen_q && !domain_reset;
@@ -65,69 +146,177 @@ module blh_tb_generic_part
     end
   end
 
-  // Update the flops of every domain that takes an edge. Build the whole next
-  // state from a copy, because a capture reads other chains' old values.
+  // Update the flops of every domain that takes an edge. Positions at or above
+  // len read as 0, because every clock masks the chains to their length.
   always_ff @(posedge clk) begin
-    logic [NUM_CHAINS-1:0][MAX_LEN-1:0] old_flops;
-    logic [NUM_CHAINS-1:0][MAX_LEN-1:0] next_flops;
-    old_flops  = flops;
-    next_flops = old_flops;
-    for (int unsigned c = 0; c < NUM_CHAINS; c++) begin
-      int unsigned domain;
-      chain_t old_value;
-      chain_t next_value;
-      domain = c % NUM_DOMAINS;
-      old_value = old_flops[c] & len_mask;
-      next_value = old_value;
-      if (edge_strobe[domain]) begin
-        if (scan_en) begin
-          next_value = (old_value >> 1) | (chain_t'(scan_in[c]) << (len - 1));
-        end else if (clamp) begin
-          next_value = old_value ^ ((old_value >> 1) | (chain_t'(old_value[0]) << (len - 1)));
-          next_value ^= old_flops[(c+NUM_DOMAINS)%NUM_CHAINS] & len_mask;
-          if (tp_en[c%8]) next_value = ~next_value;
-          next_value &= len_mask;
-          if (knobs.x_chains[c] && scan_seen_q) next_value[0] = 1'($urandom);
-          for (int unsigned slot = 0; slot < DEFECT_SLOTS; slot++) begin
-            if (knobs.defect[slot].enable && (int'(knobs.defect[slot].chain) == c) &&
-                (knobs.defect[slot].window == window) && scan_seen_q &&
-                (int'(knobs.defect[slot].position) < len)) begin
-              next_value[knobs.defect[slot].position] = ~next_value[knobs.defect[slot].position];
-            end
-          end
-        end else begin
-          next_value = mission_step(old_value, len, bus_in[c%MISSION_BUS_W]);
+    column_t captured[NUM_DOMAINS][MAX_LEN];
+    logic [NUM_DOMAINS-1:0] capturing;
+
+    // Capture from the old state of the chain and its neighbour
+    capturing = edge_strobe & {NUM_DOMAINS{!scan_en && clamp}};
+    for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+      if (capturing[d]) begin
+        for (int unsigned p = 0; p < len; p++) begin
+          column_t value;
+          value = flop_q[at(d, flop_head_q[d], p)];
+          captured[d][p] = value ^ flop_q[at(d, flop_head_q[d], (p+1)%len)] ^
+              ((value >> 1) | (column_t'(value[0]) << (GROUP - 1))) ^ tp_column[d];
         end
       end
-      if (domain_reset) next_value = '0;
-      next_flops[c] = next_value;
     end
-    flops <= next_flops;
+
+    // Draw the X values in chain order, so that $urandom returns the same
+    // sequence as a chain-by-chain model, then flip the defects
+    if (capturing != '0) begin
+      for (int unsigned c = 0; c < NUM_CHAINS; c++) begin
+        if (capturing[c%NUM_DOMAINS] && knobs.x_chains[c] && scan_seen_q) begin
+          captured[c%NUM_DOMAINS][0][c/NUM_DOMAINS] = 1'($urandom);
+        end
+      end
+      for (int unsigned slot = 0; slot < DEFECT_SLOTS; slot++) begin
+        int unsigned chain;
+        int unsigned position;
+        chain = int'(knobs.defect[slot].chain);
+        position = int'(knobs.defect[slot].position);
+        if (knobs.defect[slot].enable && (chain < NUM_CHAINS) && capturing[chain%NUM_DOMAINS] &&
+            (knobs.defect[slot].window == window) && scan_seen_q && (position < len)) begin
+          captured[chain%NUM_DOMAINS][position][chain/NUM_DOMAINS] =
+              ~captured[chain%NUM_DOMAINS][position][chain/NUM_DOMAINS];
+        end
+      end
+    end
+
+    // Write the changed positions and clear those past len
+    for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+      int unsigned head;
+      int unsigned clean;
+      head  = flop_head_q[d];
+      clean = flop_clean_q[d];
+      if (domain_reset) begin
+        for (int unsigned p = 0; p < clean; p++) flop_q[at(d, head, p)] <= '0;
+        flop_clean_q[d] <= 0;
+      end else if (!edge_strobe[d]) begin
+        for (int unsigned p = len; p < clean; p++) flop_q[at(d, head, p)] <= '0;
+        if (clean > len) flop_clean_q[d] <= len;
+      end else if (scan_en) begin
+        int unsigned next_head;
+        next_head = (head + 1) % MAX_LEN;
+        for (int unsigned p = len; p + 2 <= clean; p++) flop_q[at(d, next_head, p)] <= '0;
+        if (len < MAX_LEN) flop_q[at(d, next_head, MAX_LEN-1)] <= '0;
+        flop_q[at(d, next_head, len-1)] <= scan_column[d];
+        flop_head_q[d] <= next_head;
+        flop_clean_q[d] <= len;
+      end else if (clamp) begin
+        for (int unsigned p = 0; p < len; p++) flop_q[at(d, head, p)] <= captured[d][p];
+        for (int unsigned p = len; p < clean; p++) flop_q[at(d, head, p)] <= '0;
+        flop_clean_q[d] <= len;
+      end else begin
+        // Shift up and feed back ~chain[len-1] ^ chain[len/2] ^ chain[0] ^ bus bit
+        int unsigned next_head;
+        column_t feedback;
+        next_head = (head + MAX_LEN - 1) % MAX_LEN;
+        feedback = ~flop_q[at(d, head, len-1)] ^ flop_q[at(d, head, len/2)] ^
+            flop_q[at(d, head, 0)] ^ bus_column[d];
+        flop_q[at(d, next_head, 0)] <= feedback;
+        for (int unsigned p = len; p <= clean && p < MAX_LEN; p++) begin
+          flop_q[at(d, next_head, p)] <= '0;
+        end
+        flop_head_q[d]  <= next_head;
+        flop_clean_q[d] <= (clean + 1 < len) ? clean + 1 : len;
+      end
+    end
   end
 
   // Step the mission reference on every domain edge while unclamped
   always_ff @(posedge clk) begin
-    logic [NUM_CHAINS-1:0][MAX_LEN-1:0] next_shadow;
-    next_shadow = shadow;
-    for (int unsigned c = 0; c < NUM_CHAINS; c++) begin
+    for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+      int unsigned head;
+      int unsigned clean;
+      head  = shadow_head_q[d];
+      clean = shadow_clean_q[d];
       if (domain_reset) begin
-        next_shadow[c] = '0;
-      end else if (domain_edge[c%NUM_DOMAINS] && !clamp) begin
-        next_shadow[c] = mission_step(shadow[c], len, bus_in[c%MISSION_BUS_W]);
+        for (int unsigned p = 0; p < clean; p++) shadow_q[at(d, head, p)] <= '0;
+        shadow_clean_q[d] <= 0;
+      end else if (domain_edge[d] && !clamp) begin
+        int unsigned next_head;
+        column_t feedback;
+        next_head = (head + MAX_LEN - 1) % MAX_LEN;
+        feedback = ~shadow_q[at(d, head, len-1)] ^ shadow_q[at(d, head, len/2)] ^
+            shadow_q[at(d, head, 0)] ^ bus_column[d];
+        shadow_q[at(d, next_head, 0)] <= feedback;
+        for (int unsigned p = len; p <= clean && p < MAX_LEN; p++) begin
+          shadow_q[at(d, next_head, p)] <= '0;
+        end
+        shadow_head_q[d]  <= next_head;
+        shadow_clean_q[d] <= (clean + 1 < len) ? clean + 1 : len;
       end
     end
-    shadow <= next_shadow;
   end
 
-  // Check the mission state while in service
+  // Track which domains still equal the mission reference. Both step alike
+  // when both hold or both take a mission edge, and a reset clears both.
+  always_ff @(posedge clk) begin
+    for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+      logic flop_mission;
+      logic flop_hold;
+      logic shadow_mission;
+      logic equal;
+      flop_mission = edge_strobe[d] && !scan_en && !clamp;
+      flop_hold = !edge_strobe[d];
+      shadow_mission = domain_edge[d] && !clamp;
+      equal = same_q[d] && (same_len_q == len);
+      if (!equal && in_service) equal = (mission_differs(d) == '0);
+      same_q[d] <= domain_reset ||
+          (equal && ((flop_hold && !shadow_mission) || (flop_mission && shadow_mission)));
+    end
+    same_len_q <= len;
+  end
+
+  // Follow the loads at the ports
+  always_ff @(posedge clk) begin
+    if (por_n && scan_en && (edge_strobe != '0)) begin
+      int unsigned next_head;
+      next_head = (load_head_q + 1) % MAX_LEN;
+      for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+        for (int unsigned p = len; p + 2 <= load_clean_q; p++) load_q[at(d, next_head, p)] <= '0;
+        if (len < MAX_LEN) load_q[at(d, next_head, MAX_LEN-1)] <= '0;
+        load_q[at(d, next_head, len-1)] <= scan_column[d];
+      end
+      load_head_q  <= next_head;
+      load_clean_q <= len;
+    end
+  end
+
+  // Check what the neighbours see, with the outputs clamped toward them, and
+  // the mission state while in service
   always_ff @(posedge clk or negedge por_n) begin
     if (!por_n) begin
-      mission_errors <= 0;
-    end else if (in_service) begin
+      neighbour_errors <= 0;
+      mission_errors   <= 0;
+    end else begin
       int unsigned wrong;
+      if (in_service && clamp) begin
+        neighbour_errors <= neighbour_errors + 1;
+        $display("%t ERROR neighbour check: clamp high while in service", $realtime);
+      end else if (in_service && ((same_q != '1) || (same_len_q != len))) begin
+        logic [MISSION_BUS_W-1:0] bus;
+        logic [MISSION_BUS_W-1:0] expected_bus;
+        bus = fold(1'b0);
+        expected_bus = fold(1'b1);
+        if (bus != expected_bus) begin
+          if (neighbour_errors < 5) begin
+            $display("%t ERROR neighbour check: bus %h, mission traffic %h", $realtime, bus,
+                     expected_bus);
+          end
+          neighbour_errors <= neighbour_errors + 1;
+        end
+      end
+
       wrong = 0;
-      for (int unsigned c = 0; c < NUM_CHAINS; c++) begin
-        if (((flops[c] ^ shadow[c]) & len_mask) != '0) wrong++;
+      if (in_service) begin
+        for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+          if (!same_q[d] || (same_len_q != len)) wrong += $countones(mission_differs(d));
+        end
       end
       if (wrong != 0) begin
         if (mission_errors < 5) begin
@@ -139,26 +328,29 @@ module blh_tb_generic_part
     end
   end
 
-  // Clamp the outputs toward the neighbours
-  assign bus_out = clamp ? '0 : mission_fold(flops, len);
-  assign expected_bus = mission_fold(shadow, len);
-
-  // Check what the neighbours see
+  // Check the loaded flops against the shifted bits
   always_ff @(posedge clk or negedge por_n) begin
     if (!por_n) begin
-      neighbour_errors <= 0;
-    end else if (clamp && (bus_out != '0)) begin
-      neighbour_errors <= neighbour_errors + 1;
-      $display("%t ERROR neighbour check: clamped bus is not 0", $realtime);
-    end else if (in_service && clamp) begin
-      neighbour_errors <= neighbour_errors + 1;
-      $display("%t ERROR neighbour check: clamp high while in service", $realtime);
-    end else if (in_service && (bus_out != expected_bus)) begin
-      if (neighbour_errors < 5) begin
-        $display("%t ERROR neighbour check: bus %h, mission traffic %h", $realtime, bus_out,
-                 expected_bus);
+      load_errors <= 0;
+    end else if (load_check) begin
+      column_t differs[NUM_DOMAINS];
+      for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+        differs[d] = '0;
+        for (int unsigned p = 0; p < len; p++) begin
+          differs[d] |= flop_q[at(d, flop_head_q[d], p)] ^ load_q[at(d, load_head_q, p)];
+        end
       end
-      neighbour_errors <= neighbour_errors + 1;
+      for (int unsigned c = 0; c < NUM_CHAINS; c++) begin
+        if (differs[c%NUM_DOMAINS][c/NUM_DOMAINS]) begin
+          chain_t held;
+          chain_t shifted;
+          held = chain_of(flop_q, flop_head_q[c%NUM_DOMAINS], c) & len_mask;
+          shifted = chain_of(load_q, load_head_q, c);
+          load_errors <= load_errors + 1;
+          $display("%t ERROR %s: chain %0d holds %h after its load, ports shifted %h", $realtime,
+                   NAME, c, held, shifted);
+        end
+      end
     end
   end
 

@@ -81,25 +81,4 @@ package blh_tb_part_pkg;
     return knobs;
   endfunction
 
-  // Step the mission function of one chain of length len
-  function automatic logic [MAX_CHAIN_LEN-1:0] mission_step(
-      input logic [MAX_CHAIN_LEN-1:0] chain, input int unsigned len, input logic in_bit);
-    logic [MAX_CHAIN_LEN-1:0] mask;
-    logic feedback;
-    mask = (len >= MAX_CHAIN_LEN) ? '1 : ((MAX_CHAIN_LEN)'(1) << len) - 1;
-    feedback = ~chain[len-1] ^ chain[len/2] ^ chain[0] ^ in_bit;
-    return ((chain << 1) | (MAX_CHAIN_LEN)'(feedback)) & mask;
-  endfunction
-
-  // Fold the chain ends onto the mission output bus
-  function automatic logic [MISSION_BUS_W-1:0] mission_fold(
-      input logic [NUM_CHAINS-1:0][MAX_CHAIN_LEN-1:0] chains, input int unsigned len);
-    logic [MISSION_BUS_W-1:0] bus;
-    bus = '0;
-    for (int unsigned c = 0; c < NUM_CHAINS; c++) begin
-      bus[c%MISSION_BUS_W] ^= chains[c][0] ^ chains[c][len-1];
-    end
-    return bus;
-  endfunction
-
 endpackage

@@ -151,16 +151,20 @@ module blh_tb_partition
   );
 
   if (KIND == KIND_GENERIC) begin : g_generic
-    logic [NUM_CHAINS-1:0][MAX_LEN-1:0] flops;
-    logic [MISSION_BUS_W-1:0] neighbour_bus;
+    logic load_check;
 
-    assign fence_in = traffic_q;
+    assign fence_in   = traffic_q;
+
+    // Check a load when scan_en falls after at least len shifts. A split shift
+    // after an abort leaves the domains' chains apart, so that load is not checked.
+    assign load_check = scan_en_q && !cell_scan_en && (shift_count_q >= len) && !split_shift_q;
 
     blh_tb_generic_part #(
         .NUM_CHAINS (NUM_CHAINS),
         .MAX_LEN    (MAX_LEN),
         .NUM_DOMAINS(NUM_DOMAINS),
-        .NUM_TP     (NUM_TP)
+        .NUM_TP     (NUM_TP),
+        .NAME       (NAME)
     ) u_part (
         .clk             (clk),
         .por_n           (por_n),
@@ -174,30 +178,14 @@ module blh_tb_partition
         .scan_out        (scan_out),
         .clamp           (clamp),
         .bus_in          (fence_out),
-        .bus_out         (neighbour_bus),
         .knobs           (knobs),
-        .flops           (flops),
+        .load_check      (load_check),
         .capture_edge    (capture_edge),
         .window          (window),
         .mission_errors  (mission_errors),
-        .neighbour_errors(neighbour_errors)
+        .neighbour_errors(neighbour_errors),
+        .load_errors     (load_errors)
     );
-
-    // Check the loaded flops against the shifted bits. A split shift after an
-    // abort leaves the domains' chains apart, so that load is not checked.
-    always_ff @(posedge clk or negedge por_n) begin
-      if (!por_n) begin
-        load_errors <= 0;
-      end else if (scan_en_q && !cell_scan_en && (shift_count_q >= len) && !split_shift_q) begin
-        for (int unsigned c = 0; c < NUM_CHAINS; c++) begin
-          if (((flops[c] ^ load_q[c]) & len_mask) != '0) begin
-            load_errors <= load_errors + 1;
-            $display("%t ERROR %s: chain %0d holds %h after its load, ports shifted %h", $realtime,
-                     NAME, c, flops[c] & len_mask, load_q[c]);
-          end
-        end
-      end
-    end
   end else if (KIND == KIND_SAMPLE) begin : g_sample
     logic domain_enable;
     logic domain_clk;
