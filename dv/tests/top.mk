@@ -35,7 +35,13 @@ TOP_OUT ?= build/top
 TOP_JOBS ?= 2
 TOP_TIMEOUT ?= 1800
 TOP_PYTHON ?= python3
+# C++ optimization of the generated code and of Verilator's runtime library.
+# -O2 for the generated code doubles the large build's processor time and
+# saves only a few percent of a run. The runtime library compiles at -O1,
+# because every assertion evaluation calls its assertion control, which took
+# a sixth of a large-build run at -O0.
 TOP_OPT_FAST ?= -O1
+TOP_OPT_GLOBAL ?= -O1
 TOP_SAMPLE_RUN := dv/tests/cases/blh_sample_run.txt
 
 # Runs at once in test-top, one simulator process each
@@ -70,7 +76,7 @@ $(addprefix top-sim-,$(TOP_BUILDS)): top-sim-%:
 	@mkdir -p $(TOP_OUT)/$*
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --timescale 1ps/1ps --x-assign unique --x-initial unique -j $(TOP_JOBS) $(COVERAGE_TOP_FLAGS) $(SIM_FLAGS) \
-	  -MAKEFLAGS "OPT_FAST=$(TOP_OPT_FAST) OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+	  -MAKEFLAGS "OPT_FAST=$(TOP_OPT_FAST) OPT_SLOW=-O0 OPT_GLOBAL=$(TOP_OPT_GLOBAL)" \
 	  $(call top_rtl,$*) -f rtl/blh_chk.f $(call top_sample_pkg,$*) $(call top_sample,$*) \
 	  -f dv/tb/blh_tb_top.f $(COVERAGE_SOURCES) $(COVERAGE_TOP_SOURCES) --top-module blh_tb_top --Mdir $(TOP_OUT)/$*/obj -o sim \
 	  > $(TOP_OUT)/$*/build.log 2>&1 \
