@@ -431,16 +431,17 @@ beside the two table RAM macros.
 
 Synthesized netlists are timed with ideal clocks and no wire load, so their
 hold figures are weak before the clock tree is built. The small build was
-timed on this release (`make synth-small`, `make timing TIMING_BUILDS=small`)
-and the large build on the RTL before the slice boundary flops (`make synth`,
-`make timing`). `blh_access` of the large build was synthesized alone and
+timed on this release (`make synth-small`, `make timing TIMING_BUILDS=small`),
+and the large build on this release's RTL before the central por_n
+synchronizer, which changes only reset paths that are not timed
+(`make synth-large`, `make timing TIMING_BUILDS=large`). `blh_access` of the large build was synthesized alone and
 timed with its block SDC (`make synth-central-large`,
 `make timing-central-large-access`).
 
 | Netlist | Cells | Worst setup, WC | Worst hold, WC | Worst setup, BC | Worst hold, BC |
 |---|---|---|---|---|---|
 | Small build | 138,794 | +78.4 ps | +6.1 ps | +901.2 ps | +13.5 ps |
-| Large build, earlier RTL | 637,035 | +193 ps | +48 ps | +819 ps | -1.6 ps |
+| Large build | 638,123 | -197.7 ps | +6.1 ps | +776.5 ps | +13.5 ps |
 | Large `blh_access` | 18,269 | +503.6 ps | +6.1 ps | +835.7 ps | +13.5 ps |
 
 The worst setup path of the small build is the TAP's bundled data from the
@@ -455,6 +456,12 @@ port against its minimum delay. The active table RAM's write data leaves the
 snapshot's copy flops through a gate with the write, because a flop driving
 the macro directly missed its 50 ps hold time by 1.6 ps at BC. Those pins
 now have +13.8 ps at BC in the small build and +16.5 ps in `blh_access`.
+
+The large build misses setup at WC on 25 endpoints, all in the scheduler's
+budget unit: from the configuration pipe's output through the change check
+of the sixteen costs and the commit decision into the running sums
+(`unheld_sum_q`, `counted_sum_q`) and the hold pick, at -197.7 ps at worst.
+The small build has the same path with four costs at +172.9 ps.
 
 The gate-level testbench replays `bist_e2e` and `reset_warm_short` from X in
 Icarus with the ASAP7 cell models, checks the scan-in streams, results and
@@ -503,12 +510,14 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   under the 50,000-cell limit and flop-to-port after synthesis, and a run of
   `blh_scheduler` was stopped in detailed routing to free memory. Of the
   large central blocks only `blh_access` has been timed after synthesis.
-- The large build's whole-design timing (`make synth-large`,
-  `make timing-large`) was not rerun after the slice boundary flops, the
-  unit port registers, the new SDC and the gated active table write data.
-  Its last figures miss hold at BC by 1.6 ps at the active table RAM's
-  write data, the path that the gate closes in the small build and in
-  `blh_access`.
+- The large build misses setup at WC by 197.7 ps after synthesis
+  (`make synth-large`, `make timing TIMING_BUILDS=large`, ideal clocks), on
+  25 endpoints of the scheduler's budget sums. The commit decision waits on
+  a same-cycle compare of all sixteen configured costs against their
+  registered copy, and the sums add the committed cost in that cycle. The
+  fix is to take the cost-change flag from the configuration pipe's input a
+  cycle early, which gives the same flag from a flop, and it has not been
+  made. Hold and the BC corner pass.
 - The slice test `rerun_limit_full`, which waits out the largest rerun limit
   of 16.8 million cycles, runs in the small build only. It takes about 20
   minutes with coverage in the large build, which the test command cannot
