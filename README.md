@@ -458,9 +458,10 @@ the macro directly missed its 50 ps hold time by 1.6 ps at BC. Those pins
 now have +13.8 ps at BC in the small build and +16.5 ps in `blh_access`.
 
 The large build misses setup at WC on 25 endpoints, all in the scheduler's
-budget unit: from the configuration pipe's output through the change check
-of the sixteen costs and the commit decision into the running sums
-(`unheld_sum_q`, `counted_sum_q`) and the hold pick, at -197.7 ps at worst.
+budget unit: from the configuration pipe's output through the compare of
+the counted sum with the budget, the commit decision in the admission unit
+and the cost selection into the running sums (`unheld_sum_q`,
+`counted_sum_q`) and the hold pick, at -197.7 ps at worst.
 The small build has the same path with four costs at +172.9 ps.
 
 The gate-level testbench replays `bist_e2e` and `reset_warm_short` from X in
@@ -513,11 +514,11 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
 - The large build misses setup at WC by 197.7 ps after synthesis
   (`make synth-large`, `make timing TIMING_BUILDS=large`, ideal clocks), on
   25 endpoints of the scheduler's budget sums. The commit decision waits on
-  a same-cycle compare of all sixteen configured costs against their
-  registered copy, and the sums add the committed cost in that cycle. The
-  fix is to take the cost-change flag from the configuration pipe's input a
-  cycle early, which gives the same flag from a flop, and it has not been
-  made. Hold and the BC corner pass.
+  a same-cycle compare of the counted sum with the configured budget, and
+  the sums add the committed cost in that cycle. Cutting the path with a
+  register moves the commit decision by a cycle against the budget
+  invariant and its proof, and has not been done. Hold and the BC corner
+  pass, and the scheduler block's own layout repairs the path (below).
 - The slice test `rerun_limit_full`, which waits out the largest rerun limit
   of 16.8 million cycles, runs in the small build only. It takes about 20
   minutes with coverage in the large build, which the test command cannot
