@@ -6,11 +6,11 @@ task dispatch_random(output bit handled);
   case (name)
     "invariants_random": invariants_random();
     "random_traffic": random_traffic();
-    "random_traffic_s1": random_traffic();
-    "random_traffic_s2": random_traffic();
-    "random_traffic_s3": random_traffic();
-    "random_traffic_s4": random_traffic();
-    default: handled = 0;
+    default: begin
+      // Take any seed suffix, because the make rule turns random_traffic_s<N> into seed N
+      if (name.len() > 16 && name.substr(0, 15) == "random_traffic_s") random_traffic();
+      else handled = 0;
+    end
   endcase
 endtask
 
