@@ -39,6 +39,13 @@ class blh_top_env;
 
   // Power on with every partition idle and in service
   task power_on();
+    // Drive the agents' pins first. Random start values on the TAP pins can
+    // give a tck edge with trst_n high in the picosecond before por_n falls.
+    apb.reset();
+    tap.init();
+    sm.init();
+    ate.init();
+
     // Give both resets a falling edge, because a reset that is low from time
     // zero has none and leaves the asynchronously reset flops at their
     // random start values until the first clock edge
@@ -58,10 +65,6 @@ class blh_top_env;
       part_vif.cfg_stop[p] = 1'b0;
       part_vif.timing_cfg[p] = '0;
     end
-    apb.reset();
-    tap.init();
-    sm.init();
-    ate.init();
     fork
       sm.run();
       sm.count();
