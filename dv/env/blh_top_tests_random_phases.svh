@@ -512,8 +512,12 @@ task traffic_core_reset(bit por);
     warm_assert(1);
     env.wait_cycles(low_cycles);
     warm_release();
+
+    // After a one-cycle pulse the read's first access cycle ends at the third
+    // edge, before the guard freezes, so it keeps its normal two waits
     fork
-      apb_first_read(blh_top_regs::ID, 32'h424C_0100, what, 5, 12);
+      apb_first_read(blh_top_regs::ID, 32'h424C_0100, what, low_cycles == 1 ? 2 : 5,
+                     low_cycles == 1 ? 2 : 12);
       begin
         pin_update();
         pin_regacc_status(rdata, error, core_in_reset);
