@@ -224,7 +224,9 @@ module blh_tb_sample_mission
     random_state = SEED;
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  // Reset at the domain edge only, as the core's mission clear does. A short
+  // por_n between two edges of a ratioed domain then leaves both as they were.
+  always @(posedge clk) begin
     if (!rst_n) begin
       in_valid <= 1'b0;
       in_cmd <= '0;
