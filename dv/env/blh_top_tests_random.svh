@@ -534,7 +534,11 @@ task traffic_aborts();
       env.sm.vif.abort[p] = 1'b0;
     end
 
-    // Measure the abort bound from scan and capture states
+    // Measure the abort bound from scan and capture states. A CMD_ABORT can
+    // wait for the APB port while a short run ends, so check the state again
+    // where the bound starts.
+    bounded = bounded && env.part_vif.clamp[p] && !env.part_vif.reset_req[p] &&
+        !env.part_vif.reset_done[p];
     if (!bounded) continue;
     while (!(env.part_vif.reset_req[p] && env.part_vif.clamp[p] && !env.part_vif.scan_en[p] &&
              env.part_vif.tp_en[p] == '0) && env.cycle() - start < 200) begin
