@@ -296,6 +296,33 @@ module blh_tb_top #(
     );
   end
 
+  // Print one partition's handshakes and the safety-manager port each cycle
+  // with +TRACE_PART=<p>, from +TRACE_FROM to +TRACE_TO
+  initial begin
+    int unsigned trace_part;
+    longint unsigned trace_from;
+    longint unsigned trace_to;
+    if ($value$plusargs("TRACE_PART=%d", trace_part)) begin
+      if (!$value$plusargs("TRACE_FROM=%d", trace_from)) trace_from = 0;
+      if (!$value$plusargs("TRACE_TO=%d", trace_to)) trace_to = '1;
+      forever begin
+        @(negedge clk);
+        #2ps;
+        if (cycle >= trace_from && cycle <= trace_to) begin
+          $display(
+              "TRACE %0d p%0d: req %b abort %b quiesce %b/%b clamp %b scan_en %b reset %b/%b done %b result %0d fault %b/%b p%0d code %0d apb %b%b%b%b %h %h",
+              cycle, trace_part, sm_if.test_req[trace_part], sm_if.abort[trace_part],
+              part_if.quiesce_req[trace_part], part_if.quiesce_ack[trace_part],
+              part_if.clamp[trace_part], part_if.scan_en[trace_part],
+              part_if.reset_req[trace_part], part_if.reset_done[trace_part],
+              sm_if.done[trace_part], sm_if.result[trace_part], sm_if.fault_valid,
+              sm_if.fault_ready, sm_if.fault_partition, sm_if.fault_code, apb_if.PSEL,
+              apb_if.PENABLE, apb_if.PREADY, apb_if.PWRITE, apb_if.PADDR, apb_if.PWDATA);
+        end
+      end
+    end
+  end
+
   // Run the test named by +TEST
   initial begin
     blh_top_env_pkg::blh_top_tests tests;
