@@ -172,7 +172,10 @@ class sched_scoreboard;
   int unsigned model_errors;
   int unsigned model_events;
   logic [P-1:0] hold_prev;
-  logic [P-1:0] stopped_prev;
+  longint unsigned hold_change_cycle[P];
+  logic [1:0] prio_old[P];
+  longint unsigned prio_change_cycle[P];
+  logic [P-1:0] stop_taken;
   logic [P-1:0] faulted_prev;
   logic [P-1:0] recovering_prev;
 
@@ -288,7 +291,10 @@ class sched_scoreboard;
 
   function void clear();
     hold_prev = '0;
-    stopped_prev = '0;
+    stop_taken = '0;
+    foreach (hold_change_cycle[p]) hold_change_cycle[p] = 0;
+    foreach (prio_old[p]) prio_old[p] = '0;
+    foreach (prio_change_cycle[p]) prio_change_cycle[p] = 0;
     faulted_prev = '0;
     recovering_prev = '0;
     cycle = 0;
@@ -437,6 +443,12 @@ class sched_scoreboard;
       admissions[p]++;
       admit_cycle[p] = cycle;
       key = key_of(p, request_class[p], cfg_prev);
+
+      // Rank by the priority before a write of the last cycles, which the
+      // decision may still have used
+      if ((cycle - prio_change_cycle[p] <= DECISION_LATENCY) && (prio_old[p] > cfg_prev.prio[p])) begin
+        key = ((2 - request_class[p]) << 3) | (int'(prio_old[p]) << 1);
+      end
       if (!requested[p] && !uncertain[p]) begin
         fail($sformatf("partition %0d admitted without a request", p));
       end
@@ -537,6 +549,10 @@ class sched_scoreboard;
       end else if (!vif.sched_ctrl[p].hold && hold_prev[p] && running[p]) begin
         trace(p, "resume");
         model_check(lag_check(model.on_resume(p), 2, p));
+      end
+      if (vif.sched_ctrl[p].hold != hold_prev[p]) begin
+        hold_change_cycle[p] = cycle;
+        stop_taken[p] = 1'b0;
       end
       hold_prev[p] = vif.sched_ctrl[p].hold;
     end
@@ -782,6 +798,8 @@ class sched_scoreboard;
         model.cost_write(p, cfg.cost[p]);
       end
       if (cfg.prio[p] != cfg_prev.prio[p]) begin
+        prio_old[p] = cfg_prev.prio[p];
+        prio_change_cycle[p] = cycle;
         foreach (lagged[i]) lagged[i].prio_write(p, cfg.prio[p]);
         model.prio_write(p, cfg.prio[p]);
       end
@@ -793,7 +811,12 @@ class sched_scoreboard;
         foreach (lagged[i]) lagged[i].set_recovering(p, vif.sched_status[p].recovering);
         model.set_recovering(p, vif.sched_status[p].recovering);
       end
-      if (vif.sched_status[p].stopped && !stopped_prev[p] && vif.sched_ctrl[p].hold) begin
+      // Take a stopped status only from a round trip plus three cycles after
+      // the last hold change, as the scheduler does, because one seen earlier
+      // may have left the slice before that change
+      if (vif.sched_status[p].stopped && vif.sched_ctrl[p].hold && !stop_taken[p] &&
+          cycle >= hold_change_cycle[p] + FABRIC_ROUND_TRIP + 3) begin
+        stop_taken[p] = 1'b1;
         foreach (lagged[i]) void'(lagged[i].on_stopped(p));
         model_check(model.on_stopped(p));
       end
@@ -803,7 +826,6 @@ class sched_scoreboard;
       end
       faulted_prev[p] = vif.sched_status[p].faulted;
       recovering_prev[p] = vif.sched_status[p].recovering;
-      stopped_prev[p] = vif.sched_status[p].stopped;
     end
     model.tick();
     foreach (lagged[i]) lagged[i].tick();
