@@ -49,6 +49,7 @@ class blh_sm_agent;
   bit run_open[PARTS];
   bit run_maybe[PARTS];
   bit run_clamped[PARTS];
+  bit run_kept[PARTS];
   bit run_doubt[PARTS];
   longint unsigned run_doubt_cycle[PARTS];
   int unsigned tap_requests[PARTS];
@@ -223,6 +224,7 @@ class blh_sm_agent;
       run_open[p] = 0;
       run_maybe[p] = 0;
       run_clamped[p] = 0;
+      run_kept[p] = 0;
       run_doubt[p] = 0;
       tap_requests[p] = 0;
       owed[p].delete();
@@ -278,6 +280,7 @@ class blh_sm_agent;
   protected function void count_after_warm();
     for (int unsigned p = 0; p < PARTS; p++) begin
       int unsigned open = (run_open[p] || run_maybe[p]) ? 1 : 0;
+      run_kept[p] = run_open[p] && warm_keeps[p];
       if (run_open[p] && !warm_keeps[p]) begin
         run_open[p]  = 0;
         run_maybe[p] = 1;
@@ -299,10 +302,13 @@ class blh_sm_agent;
       if (vif.done[p] !== 1'b1) continue;
       result = vif.result[p];
 
-      // A run ends only once quiesce_req has fallen, except when a reset-done
-      // timeout holds it. An end before that cancels a request behind the run.
+      // A run ends only once quiesce_req and then quiesce_ack have fallen,
+      // except when a timeout holds it or a warm reset kept its end. An end
+      // before that cancels a request behind the run.
       of_run = (run_open[p] || run_maybe[p]) &&
-          (part_vif.quiesce_req[p] !== 1'b1 || result == MODEL_RESET_TIMEOUT);
+          (part_vif.quiesce_req[p] !== 1'b1 || result == MODEL_RESET_TIMEOUT) &&
+          (part_vif.quiesce_ack[p] !== 1'b1 || run_kept[p] ||
+           result inside {MODEL_RESET_TIMEOUT, MODEL_ACK_STUCK});
 
       // An ABORTED or BUDGET end taken for the run's may have been the
       // cancellation of the request behind it, which the run's own end can follow
@@ -414,6 +420,7 @@ class blh_sm_agent;
         end
         run_open[p] = 1;
         run_clamped[p] = 0;
+        run_kept[p] = 0;
         run_doubt[p] = 0;
       end
       if (run_open[p] && part_vif.clamp[p] === 1'b1) run_clamped[p] = 1;
