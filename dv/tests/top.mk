@@ -9,7 +9,7 @@ TOP_TESTS_ATE := ate_run ate_abort ate_groups ate_concurrent ate_random
 TOP_TESTS_DIAG := diag_rerun diag_log_full diag_multi dr09_boundaries
 TOP_TESTS_RESULTS := result_codes fault_interval_bits fault_intervals
 TOP_TESTS_RANDOM := invariants_random random_traffic_s1 random_traffic_s2 random_traffic_s3 \
-	random_traffic_s4
+	random_traffic_s4 random_traffic_s8
 TOP_TESTS_RESET := reset_por reset_warm reset_warm_faulted reset_trst reset_warm_short \
 	reset_warm_snapshot reset_warm_sm_inputs reset_warm_done reset_warm_report dr16_recover_admit
 TOP_TESTS_ABORT := abort_sweep abort_deadline abort_reset_hold abort_reset_expiry abort_exit_sweep \
@@ -48,7 +48,7 @@ TOP_SAMPLE_RUN := dv/tests/cases/blh_sample_run.txt
 TOP_PARALLEL ?= 4
 
 # Runs that fail today, as <test>:<build>, each listed in the README's known issues
-TOP_KNOWN_FAILING ?=
+TOP_KNOWN_FAILING ?= random_traffic_s8:large
 
 # Chain count and length of the sample core in each build
 top_chains = $(if $(filter large,$(1)),256,64)
@@ -60,7 +60,7 @@ top_sample = -GSAMPLE_CORE=1 $(filter-out %_pkg.sv,$(wildcard dv/models/sample/*
 top_sample_pkg = dv/models/sample/blh_tb_sample_pkg.sv
 
 # Tests that run longest, started first so that no core waits for them at the end
-TOP_LONG ?= random_traffic_s1 random_traffic_s2 random_traffic_s3 random_traffic_s4 \
+TOP_LONG ?= random_traffic_s1 random_traffic_s2 random_traffic_s3 random_traffic_s4 random_traffic_s8 \
 	invariants_random diag_log_full abort_sweep reset_warm_done request_meets \
 	dr16_budget_spacing abort_exit_sweep abort_reset_expiry dr16_recover_admit diag_multi
 top_ordered = $(foreach test,$(TOP_LONG),$(filter $(test),$(TOP_TEST))) $(filter-out $(TOP_LONG),$(TOP_TEST))
