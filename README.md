@@ -496,6 +496,10 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   unit port registers lengthen. This is a data corruption of the fault
   report, and it is not fixed. The small build passes the same seed, and
   the test command runs seeds 1 to 4 and 8.
+- The specification gives no latency from a `PART_COST` priority write to
+  the admission decisions that use it, where it gives two cycles for a
+  `BUDGET` write. The scheduler unit test's ranking check accepts the
+  priority from before a write in its last six cycles.
 - The small top has not been routed (`make pnr-small`). Its first two runs
   failed detailed placement in CTS after hold repair had put 7,005 and then
   738 buffers on the input ports and slice pins, with the clock insertion in
