@@ -20,6 +20,8 @@ typedef struct {
   int unsigned result;
   bit required;
   longint unsigned cycle;
+  bit alternate_valid;
+  int unsigned alternate_result;
 } blh_top_owed_t;
 
 class blh_sm_agent;
@@ -317,6 +319,17 @@ class blh_sm_agent;
         foreach (owed[p][i]) if (owed[p][i].cycle == run_doubt_cycle[p]) owed[p][i].required = 0;
         of_run = 1;
       end
+
+      // An ABORTED or BUDGET end that follows a doubted one leaves open which
+      // of the two was the run's, so the report may carry either code
+      if (!of_run && run_doubt[p] && (result == MODEL_ABORTED || result == MODEL_BUDGET)) begin
+        foreach (owed[p][i]) begin
+          if (owed[p][i].cycle == run_doubt_cycle[p]) begin
+            owed[p][i].alternate_valid  = 1;
+            owed[p][i].alternate_result = result;
+          end
+        end
+      end
       run_doubt[p] = of_run && (result == MODEL_ABORTED || result == MODEL_BUDGET);
       run_doubt_cycle[p] = now;
       counted_dones++;
@@ -344,6 +357,8 @@ class blh_sm_agent;
         item.result = result;
         item.required = of_run || !(result == MODEL_ABORTED || result == MODEL_BUDGET);
         item.cycle = now;
+        item.alternate_valid = 0;
+        item.alternate_result = 0;
         owed[p].push_back(item);
       end
       if (of_run) begin
@@ -353,6 +368,11 @@ class blh_sm_agent;
       end
       request_waits[p] = 0;
     end
+  endfunction
+
+  // Return 1 when a run end may carry a report with this code
+  protected function bit owes_code(blh_top_owed_t item, int unsigned code);
+    return item.result == code || (item.alternate_valid && item.alternate_result == code);
   endfunction
 
   // Match each report taken to the oldest run end of its partition with its code
@@ -372,14 +392,14 @@ class blh_sm_agent;
     // Two ends with one code may be a run's and a cancelled request's, so
     // the report goes to the one that owes it
     foreach (owed[p][i]) begin
-      if (owed[p][i].result == code && owed[p][i].cycle < now && owed[p][i].required) begin
+      if (owes_code(owed[p][i], code) && owed[p][i].cycle < now && owed[p][i].required) begin
         match = i;
         break;
       end
     end
     if (match < 0) begin
       foreach (owed[p][i]) begin
-        if (owed[p][i].result == code && owed[p][i].cycle < now) begin
+        if (owes_code(owed[p][i], code) && owed[p][i].cycle < now) begin
           match = i;
           break;
         end
@@ -392,7 +412,7 @@ class blh_sm_agent;
       return;
     end
     for (int i = 0; i < match; i++) begin
-      if (owed[p][i].required && owed[p][i].result != code) begin
+      if (owed[p][i].required && !owes_code(owed[p][i], code)) begin
         count_error($sformatf(
                     "partition %0d: no fault report for the end with result %0d in cycle %0d before a later report",
                     p,
