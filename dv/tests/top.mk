@@ -48,7 +48,7 @@ TOP_SAMPLE_RUN := dv/tests/cases/blh_sample_run.txt
 TOP_PARALLEL ?= 4
 
 # Runs that fail today, as <test>:<build>, each listed in the README's known issues
-TOP_KNOWN_FAILING ?= random_traffic_s8:large
+TOP_KNOWN_FAILING ?=
 
 # Chain count and length of the sample core in each build
 top_chains = $(if $(filter large,$(1)),256,64)

@@ -483,19 +483,6 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
 
 ## Known issues
 
-- `random_traffic_s8` fails in the large build (listed in
-  `TOP_KNOWN_FAILING`): a fault report waiting for `sm_fault_ready` leaves
-  with the wrong code. Partition 11 is aborted during shift while the fault
-  port holds partition 2's report. Its ABORTED end reaches `sm_done` in
-  cycle 29709, three BUDGET ends follow for it, and the one report offered
-  for it (cycle 30401) carries code 3 (BUDGET) instead of 2, so the aborted
-  run's report is lost. The specification allows one report per admitted run
-  that did not pass, and none for a refusal, and no report may be
-  overwritten. The likely cause is the few cycles after an end in which the
-  scheduler does not yet see the report as pending, which the large build's
-  unit port registers lengthen. This is a data corruption of the fault
-  report, and it is not fixed. The small build passes the same seed, and
-  the test command runs seeds 1 to 4 and 8.
 - The specification gives no latency from a `PART_COST` priority write to
   the admission decisions that use it, where it gives two cycles for a
   `BUDGET` write. The scheduler unit test's ranking check accepts the
