@@ -483,6 +483,14 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
 
 ## Known issues
 
+- Under "Aborts" the specification says that an abort after a run's result
+  is fixed cancels the request pending behind the run, which ends with its
+  own `sm_done` ABORTED "in a later cycle". The RTL can send that cancel a
+  few cycles before the run's own `sm_done` (3 cycles in the large build's
+  `random_traffic_s8`). If "later" means after the run's end, this is an
+  ordering deviation, and no report is lost either way. The run-end count of
+  the safety-manager agent accepts either of two ABORTED or BUDGET ends
+  after a release as the run's own, and its report with either code.
 - The specification gives no latency from a `PART_COST` priority write to
   the admission decisions that use it, where it gives two cycles for a
   `BUDGET` write. The scheduler unit test's ranking check accepts the
