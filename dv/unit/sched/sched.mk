@@ -31,6 +31,9 @@ SCHED_TB_DEPS = $(SCHED_TB) \
 	dv/unit/sched/blh_sched_cancel_request.svh \
 	dv/model/blh_sched_model.svh
 
+# The scheduler runs carry a reference model whose search is slow at -O0
+SCHED_OPT ?= -O1
+
 SCHED_FLAGS = --binary --timing --assert -Wall -Wno-lint -Wno-style \
 	--build-jobs 2 -j 2 --top-module blh_sched_tb \
 	+incdir+dv/unit/sched +incdir+dv/model rtl/lint_waivers.vlt
@@ -43,7 +46,8 @@ $(SCHED_BUILD_DIR)/%/Vblh_sched_tb: $(SCHED_RTL) $(SCHED_TB_DEPS) rtl/build/%/bl
 		$(COVERAGE_SOURCES)
 	@echo "== build scheduler unit test ($*)"
 	@mkdir -p $(SCHED_BUILD_DIR)/$*
-	$(SCHED_VERILATOR) $(SCHED_FLAGS) $(COVERAGE_FLAGS) $(SIM_FLAGS) $(sim_make_flags) --Mdir $(SCHED_BUILD_DIR)/$* \
+	$(SCHED_VERILATOR) $(SCHED_FLAGS) $(COVERAGE_FLAGS) $(SIM_FLAGS) \
+		-MAKEFLAGS "OPT_FAST=$(SCHED_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(SCHED_OPT)" --Mdir $(SCHED_BUILD_DIR)/$* \
 		rtl/build/$*/blh_build_pkg.sv $(SCHED_RTL) $(SCHED_TB) $(COVERAGE_SOURCES)
 
 test-sched-%: $(SCHED_BUILD_DIR)/%/Vblh_sched_tb
