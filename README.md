@@ -119,18 +119,24 @@ and `lint`. `make test` collects the code coverage that `make coverage`
 checks. At the end `.ci/run` prints the processor time of all targets in
 minutes and the wall time. Every target ends with a line `N passed, N failed`.
 
-The previous release took 36 minutes of wall time and 256 minutes of
-processor time on eight cores, in three waves (`lint` 14 s with `elab` 84 s,
-`test` 1,047 s with `formal` 172 s, `mutants` 1,007 s with `coverage` 25 s).
-The changes since then were timed target by target, not as a whole run, so
-the following figures are estimates for eight cores with an empty ccache:
-about 27 minutes of wall time and 145 to 175 minutes of processor time, of
-which `test` takes about 100, `mutants` about 45 and `formal` about 10. The
-mutant rows save most, because each copy compiles only the files that its
-fault changes, and the unit, slice and sample builds compile at `-O1`
-(`SIM_OPT`), which took the fabric testbench 73 s of processor time where
-Verilator's default `-Os` took 183 s. A later run that keeps the cache in
-`build/ccache` takes less.
+A whole `.ci/run` of this release, on a fresh clone with an empty HOME
+and eight cores that two layouts and other simulations were also using,
+passed with 192 checks and took 50 minutes 53 seconds of wall time and
+227.6 minutes of processor time:
+
+| Target | Wall time | Processor time |
+|---|---|---|
+| `lint` | 521 s | 0.4 min |
+| `elab` | 1,285 s | 2.6 min |
+| `formal` | 563 s | 17.9 min |
+| `mutants` | 1,531 s | 108.1 min |
+| `test` | 2,990 s | 97.6 min |
+| `coverage` | 36 s | 0.5 min |
+
+In that run the scheduler unit test was built at `-O0`, which cost about
+seven more minutes than its `-O1` build now does. The unit testbenches build
+at `-O0` (`SIM_OPT`), the slice and top level at `-O1`, and every build goes
+through ccache, so the Verilator runtime compiles once per flag set.
 
 | Target | What it runs |
 |---|---|
@@ -535,21 +541,14 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   of 16.8 million cycles, runs in the small build only. It takes about 20
   minutes with coverage in the large build, which the test command cannot
   afford, and the limit's timer has the same width in both builds.
-- `.ci/run` has not been timed whole on this release on an idle machine.
-  Its one complete pass of `lint`, `elab`, `formal` and `mutants` ran while
-  a layout and several simulations shared the eight cores (load 20 to 40):
-  `lint` 511 s, `elab` 1,510 s, `formal` 703 s with 25 of 25 tasks, and
-  `mutants` 1,717 s with 98 of 98 rows judged. `test` was stopped after
-  66 minutes in that run with four top-level failures, since fixed
-  (`dr16_budget_spacing` and `reset_trst` expected one wait state on window
-  writes that a snapshot now holds, and `bist_x_source` in the large build
-  hit its one-in-256 chance), which were rerun alone in both builds and
-  pass. A later whole run was cut short, so `make test` and `make coverage`
-  have no figure from this release, and `make coverage` was not run on it.
-  The 30-minute wall and 160-minute processor budgets are therefore not
-  shown to hold, and the new large-build tests of the window RAM and of run
-  ends across a warm reset add about 40 minutes of processor time to the
-  estimate under Running.
+- `.ci/run` misses its budget of 30 minutes of wall time and 160 minutes of
+  processor time on eight cores. Its last whole run took 227.6 processor
+  minutes and 50 minutes 53 seconds of wall time on a machine shared with
+  two layouts (figures under Running), against 266 minutes and 40 minutes
+  for the release before. `make mutants` (108 minutes) is now the largest
+  part: 98 rows, each of which verilates its testbench again and recompiles
+  the files that its fault changes, and about twenty unmutated builds. On a
+  two-core machine the run would take about two hours.
 - Mutant rows M27 and M84 are waived. M27 is a reset value of 1 on the PRPG's
   stage-1 step flag, which acts only while both registers it joins hold 0.
   M84 resets the slice's run registers to all ones. No test at the top can
