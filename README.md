@@ -548,7 +548,7 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   for the release before. `make mutants` (108 minutes) is now the largest
   part: 98 rows, each of which verilates its testbench again and recompiles
   the files that its fault changes, and about twenty unmutated builds. On a
-  two-core machine the run would take about two hours.
+  two-core machine the run would take close to two hours.
 - Mutant rows M27 and M84 are waived. M27 is a reset value of 1 on the PRPG's
   stage-1 step flag, which acts only while both registers it joins hold 0.
   M84 resets the slice's run registers to all ones. No test at the top can
