@@ -414,9 +414,26 @@ second's global route. It misses hold at BC by 2.7 ps.
 | Power | 8.35 mW | 13.30 mW |
 
 The block has 40,315 cells in 5,264 um2 (47.2% utilization), no router DRC
-violation and no unrouted net. No large central block was laid out. A run of
-`blh_scheduler` was stopped in detailed routing to leave memory for the
-large slice and the test command.
+violation and no unrouted net.
+
+The large `blh_scheduler` was laid out from this release's RTL and meets
+every target after detailed routing, with no router DRC violation and no
+unrouted net and every port between blocks flop-to-port. Its budget-sum
+path, which misses by 197.7 ps in the whole build's synthesis, is closed by
+the flow's resizing and buffering with 34.4 ps to spare at WC. Hold repair
+in clock tree synthesis inserted 771 buffers.
+
+| Large `blh_scheduler`, routed (`make pnr-central-large-scheduler`, `make pnr-report`) | WC | BC |
+|---|---|---|
+| `clk` setup WNS / TNS | +34.4 ps / 0 | +819.9 ps / 0 |
+| `clk` hold WNS / TNS | +53.4 ps / 0 | +34.6 ps / 0 |
+| Power | 2.89 mW | 4.60 mW |
+
+The block has 18,230 cells in 2,318 um2 (46.1% utilization). The first
+layout of the large `blh_access` (`make pnr-central-large-access`) failed in
+global routing with congestion (GRT-0116) after 70 minutes, with its four
+RAM macros, 40% core utilization and routing up to M5. `blh_diag` and
+`blh_fabric` have not been laid out.
 
 | Large block (`make synth-central-large`) | Cells after synthesis | Port bits between blocks that are not flop-to-port |
 |---|---|---|
@@ -525,10 +542,15 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   insertion-based port budget. Versions of the RTL a few changes before this
   release were synthesized (`make synth-small`, `make synth-central-large`)
   and simulated at gate level after synthesis.
-- No large central block has been laid out. Every large central block is
-  under the 50,000-cell limit and flop-to-port after synthesis, and a run of
-  `blh_scheduler` was stopped in detailed routing to free memory. Of the
-  large central blocks only `blh_access` has been timed after synthesis.
+- Of the large central blocks only `blh_scheduler` has been laid out, and it
+  meets every target (`make pnr-central-large-scheduler`). The first layout
+  of `blh_access` failed in global routing with congestion around its four
+  RAM macros, and `blh_diag` and `blh_fabric` have not been laid out. Every
+  large central block is under the 50,000-cell limit and flop-to-port after
+  synthesis. Of them only `blh_access` has been timed after synthesis.
+- The small top has not been laid out again from this release's RTL; its
+  one run in this form (below) stopped after global routing. The large
+  slice has not been laid out again either.
 - The large build misses setup at WC by 197.7 ps after synthesis
   (`make synth-large`, `make timing TIMING_BUILDS=large`, ideal clocks), on
   25 endpoints of the scheduler's budget sums. The commit decision waits on
