@@ -548,9 +548,6 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   RAM macros, and `blh_diag` and `blh_fabric` have not been laid out. Every
   large central block is under the 50,000-cell limit and flop-to-port after
   synthesis. Of them only `blh_access` has been timed after synthesis.
-- The small top has not been laid out again from this release's RTL; its
-  one run in this form (below) stopped after global routing. The large
-  slice has not been laid out again either.
 - The large build misses setup at WC by 197.7 ps after synthesis
   (`make synth-large`, `make timing TIMING_BUILDS=large`, ideal clocks), on
   25 endpoints of the scheduler's budget sums. The commit decision waits on
