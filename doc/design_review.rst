@@ -35,7 +35,7 @@ shadow window RAM added DR-20 and DR-21.
      - High
      - A held run whose cost alone exceeds the budget, or that stays held
        past the hold limit, ends through the abort exit with BUDGET.
-     - Directed budget-below-cost and hold-limit cases in ``make test-sched``. Budget written below a running partition's cost, and holds that reach the hold limit, in ``random_traffic`` in ``make test-top`` (both builds, four seeds).
+     - Directed budget-below-cost and hold-limit cases in ``make test-sched``. Budget written below a running partition's cost, and holds that reach the hold limit, in ``random_traffic`` in ``make test-top`` (both builds, seeds 1 to 4 and 8).
    * - DR-03
      - Budget 10, runs A and B of cost 5 and C of cost 4 pending. Software
        writes 6 and B is held. B stopped counting at once but kept shifting,
@@ -43,7 +43,7 @@ shadow window RAM added DR-20 and DR-21.
      - High
      - A held run counts until its slice reports that it has stopped.
        Nothing is admitted or resumed while a decrease is pending.
-     - The DR-03 case and random budget writes in ``make test-sched``, with the budget invariant asserted every cycle in the scheduler checker. Random budget writes under concurrent runs, decreases timed onto reseed boundaries, and the shift activity at the partition ports checked against the budget every cycle, in ``random_traffic`` in ``make test-top`` (both builds, four seeds).
+     - The DR-03 case and random budget writes in ``make test-sched``, with the budget invariant asserted every cycle in the scheduler checker. Random budget writes under concurrent runs, decreases timed onto reseed boundaries, and the shift activity at the partition ports checked against the budget every cycle, in ``random_traffic`` in ``make test-top`` (both builds, seeds 1 to 4 and 8).
    * - DR-04
      - The 8-cycle overhead held only for one 1:1 domain. Four 1:1 domains
        captured in sequence cost 11 cycles.
@@ -59,7 +59,7 @@ shadow window RAM added DR-20 and DR-21.
      - Every partition-facing output sits in the ``por_n`` guard. A warm
        reset freezes it and forces ``cg_en`` off for an out-of-service
        partition whose clamp is high. Recovery resumes the handshakes from the frozen state.
-     - ``warm_reset_states`` in ``make test-slice`` (every sequencer state and handshake phase) and the warm-reset sweep of ``make test-part-seq``. At the top level in both builds, ``reset_warm`` asserts ``rst_n`` with partitions in the capture window, mid-shift, the quiesce wait, recovery, a diagnosis rerun and the ``reset_done`` fall, while APB and TAP are busy. ``reset_warm_short``, ``reset_warm_snapshot``, ``reset_por`` and ``reset_trst`` cover a one-cycle ``rst_n``, ``rst_n`` during a snapshot, and each other reset alone. ``reset_warm_done`` asserts ``rst_n`` at every cycle from 20 before to 3 after a run's ``sm_done`` and checks that the run ends exactly once, with its own result or with RECOVERED. ``reset_end_sweep`` in ``make test-slice`` (both builds) asserts the internal reset at every cycle from a round trip before to a round trip plus eight after a run end leaves the sequencer, for every end the slice gives, with a one-cycle and a five-cycle reset, and checks that the end reaches ``sm_done`` exactly once or is dropped as the specification gives. ``reset_end_once`` and ``reset_end_once_faults`` in ``make test-top`` (both builds) do the same at the top level for PASS, FAIL, ABORTED, BUDGET, QUIESCE_TIMEOUT, RESET_TIMEOUT, RECOVERED, CRC and CONFIG ends, with a one-cycle and a twelve-cycle ``rst_n``. They place the internal reset from a port event of a reference run and the latency L from the sequencer to ``sm_done``, and check each end's one outcome, its ``sm_done`` cycle, its fault report and ``RESULT``. In every top-level test the safety-manager agent counts each ``sm_done`` and fault report against the requests and runs open for its partition, and fails on a second end or report, on a run or required report that never comes, and on a result code that the specification does not give. ``random_traffic`` (both builds, four seeds) asserts ``rst_n``, ``por_n`` and ``trst_n`` once each, alone, at a random moment of its traffic, reads over APB and TAP in the first cycle after each release, and follows every partition out of service to its RECOVERED end and report.
+     - ``warm_reset_states`` in ``make test-slice`` (every sequencer state and handshake phase) and the warm-reset sweep of ``make test-part-seq``. At the top level in both builds, ``reset_warm`` asserts ``rst_n`` with partitions in the capture window, mid-shift, the quiesce wait, recovery, a diagnosis rerun and the ``reset_done`` fall, while APB and TAP are busy. ``reset_warm_short``, ``reset_warm_snapshot``, ``reset_por`` and ``reset_trst`` cover a one-cycle ``rst_n``, ``rst_n`` during a snapshot, and each other reset alone. ``reset_warm_done`` asserts ``rst_n`` at every cycle from 20 before to 3 after a run's ``sm_done`` and checks that the run ends exactly once, with its own result or with RECOVERED. ``reset_end_sweep`` in ``make test-slice`` (both builds) asserts the internal reset at every cycle from a round trip before to a round trip plus eight after a run end leaves the sequencer, for every end the slice gives, with a one-cycle and a five-cycle reset, and checks that the end reaches ``sm_done`` exactly once or is dropped as the specification gives. ``reset_end_once`` and ``reset_end_once_faults`` in ``make test-top`` (both builds) do the same at the top level for PASS, FAIL, ABORTED, BUDGET, QUIESCE_TIMEOUT, RESET_TIMEOUT, RECOVERED, CRC and CONFIG ends, with a one-cycle and a twelve-cycle ``rst_n``. They place the internal reset from a port event of a reference run and the latency L from the sequencer to ``sm_done``, and check each end's one outcome, its ``sm_done`` cycle, its fault report and ``RESULT``. In every top-level test the safety-manager agent counts each ``sm_done`` and fault report against the requests and runs open for its partition, and fails on a second end or report, on a run or required report that never comes, and on a result code that the specification does not give. ``random_traffic`` (both builds, seeds 1 to 4 and 8) asserts ``rst_n``, ``por_n`` and ``trst_n`` once each, alone, at a random moment of its traffic, reads over APB and TAP in the first cycle after each release, and follows every partition out of service to its RECOVERED end and report.
    * - DR-06
      - A reset-done timeout left a partition faulted, and a warm reset erased
        that. Recovery waited for ever, nothing reported it, and a new run was
@@ -82,7 +82,7 @@ shadow window RAM added DR-20 and DR-21.
      - Medium
      - A partition whose previous report has not been taken is neither
        admitted again nor recovered.
-     - Fault ready held low over repeated failing runs in ``make test-sched``, which also places a recover command at every cycle around a faulted end kept through a warm reset and checks that no recover goes out before that end's report has been taken. Also in ``make test-diag`` and the top-level test ``diag_multi``, which also holds it low in stretches while every partition fails. ``make test-diag`` also holds it low across a warm reset and checks that every report waiting at the reset arrives once afterwards. Fault ready held low for random stretches while failing, aborted and refused runs end, with every report matched once, in ``random_traffic`` in ``make test-top`` (both builds, four seeds).
+     - Fault ready held low over repeated failing runs in ``make test-sched``, which also places a recover command at every cycle around a faulted end kept through a warm reset and checks that no recover goes out before that end's report has been taken. Also in ``make test-diag`` and the top-level test ``diag_multi``, which also holds it low in stretches while every partition fails. ``make test-diag`` also holds it low across a warm reset and checks that every report waiting at the reset arrives once afterwards. Fault ready held low for random stretches while failing, aborted and refused runs end, with every report matched once, in ``random_traffic`` in ``make test-top`` (both builds, seeds 1 to 4 and 8).
    * - DR-09
      - Sixteen slices with short intervals each needed three table reads per
        interval through one port and stalled about 27 cycles per boundary.
@@ -112,7 +112,7 @@ shadow window RAM added DR-20 and DR-21.
      - The 64-cycle bound runs from the quiesce acknowledge until
        ``reset_done`` rises. Before it an abort withdraws ``quiesce_req``.
        After it the release completes.
-     - ``abort_states`` in ``make test-slice`` (every state, including between launch and capture, cycles measured) and the abort sweep of ``make test-part-seq``. Aborts from both sources while pending, in the request cycle, in the quiesce wait, in shift, after a capture pulse, in the reset handshake and in release, with the bound measured from shift and capture, in ``random_traffic`` in ``make test-top`` (both builds, four seeds).
+     - ``abort_states`` in ``make test-slice`` (every state, including between launch and capture, cycles measured) and the abort sweep of ``make test-part-seq``. Aborts from both sources while pending, in the request cycle, in the quiesce wait, in shift, after a capture pulse, in the reset handshake and in release, with the bound measured from shift and capture, in ``random_traffic`` in ``make test-top`` (both builds, seeds 1 to 4 and 8).
    * - R-01
      - ``rst_n`` falls just before a ``clk`` edge. The sequencers clear
        asynchronously while the guard samples them, so a clamp can drop on
@@ -137,7 +137,7 @@ shadow window RAM added DR-20 and DR-21.
      - ``UPDATE_MASK`` (writable after lock) makes the scheduler pass over a
        partition while software rewrites it. A snapshot that has begun holds
        off the writes until it ends.
-     - The update-mask case in ``make test-sched``. Rewrites of running and pending partitions under ``UPDATE_MASK`` with the periodic timer running, and of running partitions without it, each run checked against the version it snapshotted, in ``random_traffic`` in ``make test-top`` (both builds, four seeds).
+     - The update-mask case in ``make test-sched``. Rewrites of running and pending partitions under ``UPDATE_MASK`` with the periodic timer running, and of running partitions without it, each run checked against the version it snapshotted, in ``random_traffic`` in ``make test-top`` (both builds, seeds 1 to 4 and 8).
    * - R-04
      - ``reset_done`` or ``quiesce_ack`` stays high after its request falls.
        The run never ends and its cost stays counted.
@@ -145,7 +145,7 @@ shadow window RAM added DR-20 and DR-21.
      - Every wait of the sequencer has a timeout, including the wait for an
        acknowledge to be low before a request rises. Expiry reports a fault,
        releases the cost and keeps an out-of-service partition clamped.
-     - Every row of the timeout table in ``make test-part-seq`` and ``timeouts`` in ``make test-slice``. ``random_traffic`` in ``make test-top`` (both builds, four seeds) withholds ``quiesce_ack`` and ``reset_done`` from one partition at a time under traffic and checks the skip, the faulted hold, the recovery and the run after each.
+     - Every row of the timeout table in ``make test-part-seq`` and ``timeouts`` in ``make test-slice``. ``random_traffic`` in ``make test-top`` (both builds, seeds 1 to 4 and 8) withholds ``quiesce_ack`` and ``reset_done`` from one partition at a time under traffic and checks the skip, the faulted hold, the recovery and the run after each.
    * - DR-13
      - Depth 3, a partition in mid-shift. ``rst_n`` clears the run registers,
        so recovery reads a depth of 0, drops ``scan_en`` and raises
