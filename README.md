@@ -46,8 +46,7 @@ through reset, while the other partitions keep running.
 | Fabric stages each way (`FABRIC_STAGES`) | 2 | 1 |
 
 - APB4 register port and an IEEE 1149.1 TAP with a register-access data
-  register, sharing one register file. The ID register reads 424C0100h,
-  release 1.0.
+  register, sharing one register file. The ID register reads 424C0100h.
 - Shadow configuration windows in a one-port window RAM and shadow interval
   tables, a snapshot per run with a CRC-32C check of the table, legality
   checks, a lock and a per-partition update bit.
