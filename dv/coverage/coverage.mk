@@ -25,7 +25,8 @@ SIM_FLAGS ?=
 # C++ optimization of the unit testbench builds, whose runs take seconds, so
 # that the compiler's time decides. The slice and top-level builds set their own.
 SIM_OPT ?= -O0
-sim_make_flags = -MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(SIM_OPT)"
+sim_make_flags_at = -MAKEFLAGS "OPT_FAST=$(1) OPT_SLOW=-O0 OPT_GLOBAL=$(1)"
+sim_make_flags = $(call sim_make_flags_at,$(SIM_OPT))
 
 # Compile through ccache where it is installed. Files that two builds share
 # (the Verilator runtime, and unchanged files of a rebuilt testbench) are

@@ -44,7 +44,7 @@ $(addprefix slice-sim-,$(SLICE_BUILDS)): slice-sim-%:
 	@mkdir -p $(SLICE_OUT)/$*
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --timescale 1ps/1ps --x-assign unique --x-initial unique -j $(SLICE_JOBS) $(COVERAGE_FLAGS) $(SIM_FLAGS) \
-	  -MAKEFLAGS "OPT_FAST=$(SLICE_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(SLICE_OPT)" \
+	  $(call sim_make_flags_at,$(SLICE_OPT)) \
 	  $(call slice_rtl,$*) -f rtl/blh_chk.f -f dv/slice/blh_slice_tb.f $(COVERAGE_SOURCES) \
 	  --top-module blh_slice_tb --Mdir $(SLICE_OUT)/$*/obj -o sim \
 	  > $(SLICE_OUT)/$*/build.log 2>&1 \

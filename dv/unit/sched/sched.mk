@@ -47,7 +47,7 @@ $(SCHED_BUILD_DIR)/%/Vblh_sched_tb: $(SCHED_RTL) $(SCHED_TB_DEPS) rtl/build/%/bl
 	@echo "== build scheduler unit test ($*)"
 	@mkdir -p $(SCHED_BUILD_DIR)/$*
 	$(SCHED_VERILATOR) $(SCHED_FLAGS) $(COVERAGE_FLAGS) $(SIM_FLAGS) \
-		-MAKEFLAGS "OPT_FAST=$(SCHED_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(SCHED_OPT)" --Mdir $(SCHED_BUILD_DIR)/$* \
+		$(call sim_make_flags_at,$(SCHED_OPT)) --Mdir $(SCHED_BUILD_DIR)/$* \
 		rtl/build/$*/blh_build_pkg.sv $(SCHED_RTL) $(SCHED_TB) $(COVERAGE_SOURCES)
 
 test-sched-%: $(SCHED_BUILD_DIR)/%/Vblh_sched_tb
