@@ -13,6 +13,17 @@ export SDC_FILE = $(BLH_BLOCK_DIR)/constraints.sdc
 export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
 
-# Floorplan
-export CORE_UTILIZATION = 40
+# Floorplan. A column of a table RAM and a window RAM bank stands at each
+# side (macros.tcl), with the pins of every macro turned to the standard
+# cells. The first layout, with the macros placed by the flow, failed global
+# routing where a window bank's pins faced the back of a table RAM 4 um away.
+export DIE_AREA = 0 0 180 180
+export CORE_AREA = 1 1 179 179
+export MACRO_PLACEMENT_TCL = $(BLH_BLOCK_DIR)/macros.tcl
+export MACRO_PLACE_HALO = 4 4
 export PLACE_DENSITY = 0.60
+
+# Keep the block pins off the die edges behind the macro columns and below
+# them, which only M5 crosses
+export PLACE_PINS_ARGS = -exclude left:0-140 -exclude right:0-140 \
+  -exclude bottom:0-45 -exclude bottom:135-180
