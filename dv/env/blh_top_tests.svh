@@ -80,6 +80,7 @@ class blh_top_tests;
         if (!handled) dispatch_access(handled);
         if (!handled) dispatch_access_window(handled);
         if (!handled) dispatch_reset_once(handled);
+        if (!handled) dispatch_run_ends(handled);
         if (!handled) blh_top_log::error($sformatf("no test named %s", name));
       end
     endcase
@@ -321,4 +322,5 @@ class blh_top_tests;
   `include "blh_top_tests_access.svh"
   `include "blh_top_tests_access_window.svh"
   `include "blh_top_tests_reset_once.svh"
+  `include "blh_top_tests_run_ends.svh"
 endclass

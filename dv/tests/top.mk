@@ -7,7 +7,7 @@ TOP_TESTS_CLOCK := cov_configs
 TOP_TESTS_DEPTH := depth_bist depth_overhead depth_abort depth_warm_reset depth_por sample_kyupy_depth2
 TOP_TESTS_ATE := ate_run ate_abort ate_groups ate_concurrent ate_random
 TOP_TESTS_DIAG := diag_rerun diag_log_full diag_multi dr09_boundaries
-TOP_TESTS_RESULTS := result_codes fault_interval_bits fault_intervals
+TOP_TESTS_RESULTS := result_codes fault_interval_bits fault_intervals run_end_cancels
 TOP_TESTS_RANDOM := invariants_random random_traffic_s1 random_traffic_s2 random_traffic_s3 \
 	random_traffic_s4 random_traffic_s8
 TOP_TESTS_RESET := reset_por reset_warm reset_warm_faulted reset_trst reset_warm_short \
