@@ -11,7 +11,8 @@ TOP_TESTS_RESULTS := result_codes fault_interval_bits fault_intervals
 TOP_TESTS_RANDOM := invariants_random random_traffic_s1 random_traffic_s2 random_traffic_s3 \
 	random_traffic_s4 random_traffic_s8
 TOP_TESTS_RESET := reset_por reset_warm reset_warm_faulted reset_trst reset_warm_short \
-	reset_warm_snapshot reset_warm_sm_inputs reset_warm_done reset_warm_report dr16_recover_admit
+	reset_warm_snapshot reset_warm_sm_inputs reset_warm_sm_edges reset_warm_done reset_warm_report \
+	dr16_recover_admit
 TOP_TESTS_ABORT := abort_sweep abort_deadline abort_reset_hold abort_reset_expiry abort_exit_sweep \
 	quiesce_timeouts
 TOP_TESTS_SCHED := request_meets source_priorities budget_held dr16_budget_spacing
