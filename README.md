@@ -620,9 +620,7 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   in the release wait, so their recovery and drop outcomes are shown by the
   RESET_TIMEOUT and QUIESCE_TIMEOUT sweeps, `reset_warm_pulses` and the
   slice sweep `reset_end_sweep`. Cancel and refusal ends of the scheduler and
-  ACK_STUCK ends are swept only in the slice and scheduler unit tests, and a
-  request or abort taken at edges 1 to 5 of a warm reset is not swept at the
-  top.
+  ACK_STUCK ends are swept only in the slice and scheduler unit tests.
 - The scheduler model merges states whose refusal or cancel windows differ
   only in age, keeping the youngest. Its cap of 8,192 states held with a
   peak of 4,824 on the large build's seed 5, and the other seeds stay lower.
