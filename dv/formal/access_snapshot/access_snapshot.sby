@@ -20,3 +20,4 @@ prep -top blh_access_snapshot_formal
 rtl
 dv/formal/access_snapshot/blh_access_snapshot_formal.sv
 dv/formal/blh_formal_apb_master.sv
+dv/formal/blh_formal_access_common.svh

@@ -20,3 +20,4 @@ prep -top blh_apb_formal
 rtl
 dv/formal/apb/blh_apb_formal.sv
 dv/formal/blh_formal_apb_master.sv
+dv/formal/blh_formal_access_common.svh
