@@ -43,6 +43,16 @@ left as free inputs, which covers every value their stages could hold. The
 harness chooses the partition index on ``top_slice_part_index``. A change to
 the slice ports is made there once.
 
+Setup that several harnesses share is kept in include files under
+``dv/formal/``. Every slice harness includes ``blh_formal_slice_common.svh``,
+which declares the slice outputs, holds ``por_n`` low in the first cycle,
+ties the partition index and instantiates ``blh_formal_slice``. The ``apb``
+and ``access_snapshot`` harnesses include ``blh_formal_access_common.svh``
+for Access, its reset controller, the APB master rules and the table
+credits. The phase reference comes from ``blh_formal_phase_ref.svh``, and the
+timeout and reset handshake rules and the engine-stop count of the two
+abort proofs from ``blh_formal_abort_rules.svh``.
+
 Running the proofs
 ------------------
 
@@ -72,8 +82,9 @@ proof has no depth and shows ``-``.
 To add a harness, create ``dv/formal/<harness>/<harness>.sby`` with a
 ``prove`` (or ``bmc``) task and a ``cover`` task. List the files in its
 ``[files]`` section by their paths from the repository root, because
-``make formal`` starts SymbiYosys there. A bounded task must give its depth
-in the ``.sby`` file and the table below.
+``make formal`` starts SymbiYosys there, and list the include files it uses
+there too. A bounded task must give its depth in the ``.sby`` file and the
+table below.
 
 Results
 -------

@@ -27,4 +27,6 @@ rtl/common/blh_reset_sync.sv
 rtl/common/blh_reset_ctrl.sv
 rtl/slice/blh_part_guard.sv
 rtl/slice/blh_part_seq.sv
+dv/formal/blh_formal_phase_ref.svh
+dv/formal/blh_formal_abort_rules.svh
 dv/formal/abort_bound/blh_formal_abort_bound.sv

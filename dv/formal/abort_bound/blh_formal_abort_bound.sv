@@ -21,8 +21,6 @@ module blh_formal_abort_bound
 
   // Sequencer share of the 64-cycle bound, counted as the checker counts it
   localparam int unsigned ABORT_BOUND = 64 - 3 - FABRIC_ROUND_TRIP;
-  localparam int unsigned ENGINE_STOP = 8;
-  localparam int unsigned TIMEOUT_LIMIT = 5;
   localparam int unsigned COUNT_W = 8;
 
   // Sequencer state codes as numbered in blh_part_seq
@@ -41,7 +39,6 @@ module blh_formal_abort_bound
   logic slice_por_n;
   logic slice_rst_n;
   logic guard_freeze_q;
-  logic phase_ref;
   blh_guard_state_t guard_seq_state;
   blh_part_ctrl_t seq_guard_ctrl;
   blh_guard_flags_t seq_guard_flags;
@@ -54,12 +51,7 @@ module blh_formal_abort_bound
   logic seq_scan_start;
   logic seq_scan_abort;
   logic init_q = 1'b1;
-  logic [1:0] phase_q;
-  logic [TIMEOUT_W-1:0] quiesce_timeout;
-  logic [TIMEOUT_W-1:0] reset_timeout;
-  logic reset_req_q;
-  logic reset_done_q;
-  logic [COUNT_W-1:0] stop_count_q;
+  logic part_reset_req;
   logic [3:0] seq_state;
   logic abort_window;
   logic abort_target;
@@ -79,26 +71,8 @@ module blh_formal_abort_bound
     assume (por_n == !init_q);
   end
 
-  // Give phase_ref one cycle in every four, from any starting phase
-  always_ff @(posedge clk) begin
-    phase_q <= phase_q + 2'd1;
-  end
-
-  assign phase_ref = (phase_q == 2'd0);
-
-  // Hold the timeouts small and steady. Registers left without a reset
-  // value start anywhere, so each one is a free constant.
-  always_ff @(posedge clk) begin
-    quiesce_timeout <= quiesce_timeout;
-    reset_timeout   <= reset_timeout;
-  end
-
-  always_comb begin
-    assume (quiesce_timeout <= TIMEOUT_W'(TIMEOUT_LIMIT));
-    assume (reset_timeout <= TIMEOUT_W'(TIMEOUT_LIMIT));
-    assume (glb_cfg.quiesce_timeout == quiesce_timeout);
-    assume (glb_cfg.reset_timeout == reset_timeout);
-  end
+  `include "blh_formal_phase_ref.svh"
+  `include "blh_formal_abort_rules.svh"
 
   // Warm reset sequence as in the top level
   blh_reset_ctrl #(
@@ -184,31 +158,10 @@ module blh_formal_abort_bound
   );
 
   assign seq_state = part_seq.state_q;
-
-  // Let the partition answer reset_req as a four-phase handshake: reset_done
-  // rises only after reset_req was seen high and falls only after it was
-  // seen low
-  always_ff @(posedge clk) begin
-    reset_req_q  <= part_ctrl.reset_req;
-    reset_done_q <= part_reset_done;
-  end
-
-  always_comb begin
-    if (!init_q && part_reset_done != reset_done_q) begin
-      assume (part_reset_done == reset_req_q);
-    end
-  end
+  assign part_reset_req = part_ctrl.reset_req;
 
   // Let the engine stop as the abort_slice proof shows, idle once the abort
-  // has reached it for ENGINE_STOP cycles. Keep ENGINE_STOP equal there.
-  always_ff @(posedge clk) begin
-    if (init_q || !slice_rst_n || !seq_scan_abort) begin
-      stop_count_q <= '0;
-    end else if (stop_count_q != '1) begin
-      stop_count_q <= stop_count_q + 1'b1;
-    end
-  end
-
+  // has reached it for ENGINE_STOP cycles
   always_comb begin
     if (!init_q && slice_rst_n && seq_scan_abort && stop_count_q >= COUNT_W'(ENGINE_STOP)) begin
       assume (engine_idle);

@@ -38,4 +38,7 @@ rtl/slice/blh_clk_ctrl.sv
 rtl/slice/blh_pat_seq.sv
 rtl/slice/blh_slice.sv
 dv/formal/blh_formal_slice.sv
+dv/formal/blh_formal_phase_ref.svh
+dv/formal/blh_formal_slice_common.svh
+dv/formal/blh_formal_abort_rules.svh
 dv/formal/abort_slice/blh_formal_abort_slice.sv

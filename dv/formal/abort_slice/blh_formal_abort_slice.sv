@@ -15,8 +15,6 @@ module blh_formal_abort_slice
     input logic                             part_quiesce_ack
 );
 
-  localparam int unsigned ENGINE_STOP = 8;
-  localparam int unsigned TIMEOUT_LIMIT = 5;
   localparam int unsigned REFERENCE_WAIT = 4;
   localparam int unsigned COUNT_W = 8;
 
@@ -39,24 +37,6 @@ module blh_formal_abort_slice
   // Clock controller capture state as numbered in blh_clk_ctrl
   localparam logic [2:0] CLK_CAPTURE = 3'd4;
 
-  logic core_rst_n;
-  logic guard_freeze;
-  logic phase_ref;
-  blh_slice_up_t slice_up;
-  logic [NUM_CHAINS-1:0] part_scan_in;
-  logic part_scan_en;
-  logic [NUM_TP-1:0] part_tp_en;
-  logic [NUM_DOMAINS-1:0] part_cg_en;
-  logic part_clamp;
-  logic part_reset_req;
-  logic part_quiesce_req;
-  logic init_q = 1'b1;
-  logic [PART_W-1:0] part_index;
-  logic [1:0] phase_q;
-  logic [TIMEOUT_W-1:0] quiesce_timeout;
-  logic [TIMEOUT_W-1:0] reset_timeout;
-  logic reset_req_q;
-  logic reset_done_q;
   logic slice_rst_n;
   logic seq_freeze;
   logic [3:0] seq_state;
@@ -64,7 +44,6 @@ module blh_formal_abort_slice
   logic end_kept_q;
   logic seq_scan_abort;
   logic scan_seq_idle;
-  logic [COUNT_W-1:0] stop_count_q;
   logic wait_restart;
   logic busy_state;
   logic [COUNT_W-1:0] stay;
@@ -86,64 +65,16 @@ module blh_formal_abort_slice
   logic recover_taken_q;
   logic end_resend_q;
 
-  // Start from a power-on reset
-  always_ff @(posedge clk) begin
-    init_q <= 1'b0;
-  end
+  `include "blh_formal_phase_ref.svh"
+  `include "blh_formal_slice_common.svh"
+  `include "blh_formal_abort_rules.svh"
 
+  // Keep por_n high after the first cycle
   always_comb begin
-    assume (por_n == !init_q);
+    if (!init_q) begin
+      assume (por_n);
+    end
   end
-
-  // Give phase_ref one cycle in every four, from any starting phase
-  always_ff @(posedge clk) begin
-    phase_q <= phase_q + 2'd1;
-  end
-
-  assign phase_ref = (phase_q == 2'd0);
-
-  // Hold the timeouts small and steady. Registers left without a reset
-  // value start anywhere, so each one is a free constant.
-  always_ff @(posedge clk) begin
-    quiesce_timeout <= quiesce_timeout;
-    reset_timeout   <= reset_timeout;
-  end
-
-  always_comb begin
-    assume (quiesce_timeout <= TIMEOUT_W'(TIMEOUT_LIMIT));
-    assume (reset_timeout <= TIMEOUT_W'(TIMEOUT_LIMIT));
-    assume (glb_cfg.quiesce_timeout == quiesce_timeout);
-    assume (glb_cfg.reset_timeout == reset_timeout);
-  end
-
-  // Tie the slice to any partition index
-  always_ff @(posedge clk) begin
-    part_index <= part_index;
-  end
-
-  blh_formal_slice dut (
-      .clk                   (clk),
-      .por_n                 (por_n),
-      .rst_n                 (rst_n),
-      .part_index            (part_index),
-      .core_rst_n            (core_rst_n),
-      .guard_freeze          (guard_freeze),
-      .phase_ref             (phase_ref),
-      .fabric_slice_snap_word(snap_word),
-      .fabric_slice_glb_cfg  (glb_cfg),
-      .fabric_slice_down     (slice_down),
-      .slice_fabric_up       (slice_up),
-      .part_scan_in          (part_scan_in),
-      .part_scan_out         (part_scan_out),
-      .part_scan_en          (part_scan_en),
-      .part_tp_en            (part_tp_en),
-      .part_cg_en            (part_cg_en),
-      .part_clamp            (part_clamp),
-      .part_reset_req        (part_reset_req),
-      .part_reset_done       (part_reset_done),
-      .part_quiesce_req      (part_quiesce_req),
-      .part_quiesce_ack      (part_quiesce_ack)
-  );
 
   assign slice_rst_n = dut.slice.slice_rst_n;
   assign seq_freeze = dut.slice.guard_freeze_q;
@@ -151,29 +82,7 @@ module blh_formal_abort_slice
   assign seq_scan_abort = dut.slice.seq_scan_abort;
   assign scan_seq_idle = dut.slice.scan_seq_idle;
 
-  // Let the partition answer reset_req as a four-phase handshake: reset_done
-  // rises only after reset_req was seen high and falls only after it was
-  // seen low
-  always_ff @(posedge clk) begin
-    reset_req_q  <= part_reset_req;
-    reset_done_q <= part_reset_done;
-  end
-
-  always_comb begin
-    if (!init_q && part_reset_done != reset_done_q) begin
-      assume (part_reset_done == reset_req_q);
-    end
-  end
-
   // Stop the engine within ENGINE_STOP cycles of the abort reaching it
-  always_ff @(posedge clk) begin
-    if (init_q || !slice_rst_n || !seq_scan_abort) begin
-      stop_count_q <= '0;
-    end else if (stop_count_q != '1) begin
-      stop_count_q <= stop_count_q + 1'b1;
-    end
-  end
-
   always_comb begin
     if (!init_q && slice_rst_n && seq_scan_abort && stop_count_q >= COUNT_W'(ENGINE_STOP)) begin
       assert (scan_seq_idle);

@@ -38,4 +38,5 @@ rtl/slice/blh_clk_ctrl.sv
 rtl/slice/blh_pat_seq.sv
 rtl/slice/blh_slice.sv
 dv/formal/blh_formal_slice.sv
+dv/formal/blh_formal_slice_common.svh
 dv/formal/part_isolation/blh_formal_isolation.sv
