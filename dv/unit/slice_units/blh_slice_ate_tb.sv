@@ -16,8 +16,8 @@ module blh_slice_ate_tb;
   localparam int unsigned TIMEOUT_CYCLES = 200000;
   localparam int unsigned PART = 0;
 
-  logic [NUM_CHAINS-1:0] chain_pos[LENGTH];
-  logic [NUM_CHAINS-1:0] domain_mask[NUM_DOMAINS];
+  typedef logic [NUM_CHAINS-1:0] chain_state_t[LENGTH];
+
   logic [NUM_CHANNELS-1:0] in_stream[$];
   logic [NUM_CHANNELS-1:0] expected_out[$];
   logic [NUM_CHAINS-1:0] unload_mask;
@@ -28,48 +28,7 @@ module blh_slice_ate_tb;
   int errors;
 
   `include "blh_slice_unit_common.svh"
-
-  // Capture function, local to each domain
-  function automatic logic [NUM_CHAINS-1:0] rotate(input logic [NUM_CHAINS-1:0] value,
-                                                   input int amount);
-    logic [NUM_CHAINS-1:0] result;
-    for (int chain = 0; chain < NUM_CHAINS; chain++) begin
-      result[chain] = value[(chain+amount)%NUM_CHAINS];
-    end
-    return result;
-  endfunction
-
-  task automatic capture_domain(inout logic [NUM_CHAINS-1:0] pos[LENGTH], input int domain);
-    logic [NUM_CHAINS-1:0] next[LENGTH];
-    for (int j = 0; j < LENGTH; j++) begin
-      next[j] = pos[j] ^ (rotate(pos[(j+1)%LENGTH], NUM_DOMAINS) & rotate(pos[j], 2 * NUM_DOMAINS))
-          ^ pos[(j+LENGTH-1)%LENGTH] ^ NUM_CHAINS'(j);
-    end
-    for (int j = 0; j < LENGTH; j++) begin
-      pos[j] = (pos[j] & ~domain_mask[domain]) | (next[j] & domain_mask[domain]);
-    end
-  endtask
-
-  // Scan partition: chain c belongs to domain c mod D, all domains 1:1
-  assign scan_out = chain_pos[0];
-
-  always @(posedge clk) begin
-    logic [NUM_CHAINS-1:0] next[LENGTH];
-    next = chain_pos;
-    for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
-      if (cg_en[domain]) begin
-        if (scan_en) begin
-          for (int j = 0; j < LENGTH - 1; j++) begin
-            next[j] = (next[j] & ~domain_mask[domain]) | (next[j+1] & domain_mask[domain]);
-          end
-          next[LENGTH-1] = (next[LENGTH-1] & ~domain_mask[domain]) | (scan_in & domain_mask[domain]);
-        end else begin
-          capture_domain(next, domain);
-        end
-      end
-    end
-    chain_pos <= next;
-  end
+  `include "blh_slice_unit_domains.svh"
 
   function automatic logic [NUM_CHANNELS-1:0] random_word();
     return NUM_CHANNELS'({$urandom, $urandom});
@@ -82,9 +41,9 @@ module blh_slice_ate_tb;
 
   // Build the input stream and the output words it must produce
   task automatic build_stream();
-    logic [NUM_CHAINS-1:0] pos[LENGTH];
-    logic [NUM_CHAINS-1:0] loaded[LENGTH];
-    logic [NUM_CHAINS-1:0] response[LENGTH];
+    chain_state_t pos;
+    chain_state_t loaded;
+    chain_state_t response;
     logic have_response;
     int total;
     total = 0;
@@ -117,9 +76,7 @@ module blh_slice_ate_tb;
         for (int j = 0; j < LENGTH; j++) expected_out.push_back(unload_word(response[j]));
       end
       pos = loaded;
-      for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
-        for (int pulse = 0; pulse < int'(cfg.pulses[domain]); pulse++) capture_domain(pos, domain);
-      end
+      capture_response(pos);
       response = pos;
       have_response = 1'b1;
     end
@@ -130,14 +87,7 @@ module blh_slice_ate_tb;
     down.table_rsp.valid <= 1'b0;
     down.ate_in.valid <= 1'b0;
     down.ate_out_credit <= 1'b0;
-    if (rst_n && up.prefetch.valid) begin
-      fork
-        begin
-          automatic int entry = int'(up.prefetch.entry);
-          reply_table(entry, TABLE_LATENCY);
-        end
-      join_none
-    end
+    if (rst_n && up.prefetch.valid) answer_prefetch(TABLE_LATENCY);
     if (rst_n && up.ate_in_credit) in_credits = in_credits + 1;
     if (rst_n && up.status.ate_active && in_credits > 0 && in_stream.size() != 0 && $urandom_range(
             3
@@ -181,11 +131,7 @@ module blh_slice_ate_tb;
     snap_word = '0;
     down = '0;
     unload_mask = '0;
-    for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
-      for (int chain = 0; chain < NUM_CHAINS; chain++) begin
-        domain_mask[domain][chain] = (chain % NUM_DOMAINS == domain);
-      end
-    end
+    set_domain_masks();
     for (int j = 0; j < LENGTH; j++) chain_pos[j] = '0;
     glb_cfg = '{
         rerun_limit: 24'hFFFFFF,
@@ -227,14 +173,9 @@ module blh_slice_ate_tb;
     $display("slice ATE: %0d input words, %0d output words expected", in_stream.size(),
              total_words);
 
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (4) @(negedge clk);
+    release_reset();
     send_snapshot();
-    @(negedge clk);
-    down.ctrl.start = 1'b1;
-    @(negedge clk);
-    down.ctrl.start = 1'b0;
+    start_run();
 
     waited = 0;
     while (!up.status.done.valid && waited < TIMEOUT_CYCLES) begin

@@ -13,8 +13,8 @@ module blh_slice_smoke_tb;
   localparam int unsigned PART = 0;
   localparam int SCENARIO_ORDER[5] = '{0, 2, 3, 4, 1};
 
-  logic [NUM_CHAINS-1:0] chain_pos[LENGTH];
-  logic [NUM_CHAINS-1:0] domain_mask[NUM_DOMAINS];
+  typedef logic [NUM_CHAINS-1:0] chain_state_t[LENGTH];
+
   logic [63:0] expected_signature[INTERVALS];
   logic [63:0] expected_pattern_signature[INTERVALS][8];
   int patterns_of[INTERVALS];
@@ -28,104 +28,8 @@ module blh_slice_smoke_tb;
   bit rerun_seen;
 
   `include "blh_slice_unit_common.svh"
-
-  // Capture function, local to each domain
-  function automatic logic [NUM_CHAINS-1:0] rotate(input logic [NUM_CHAINS-1:0] value,
-                                                   input int amount);
-    logic [NUM_CHAINS-1:0] result;
-    for (int chain = 0; chain < NUM_CHAINS; chain++) begin
-      result[chain] = value[(chain+amount)%NUM_CHAINS];
-    end
-    return result;
-  endfunction
-
-  task automatic capture_domain(inout logic [NUM_CHAINS-1:0] pos[LENGTH], input int domain);
-    logic [NUM_CHAINS-1:0] next[LENGTH];
-    for (int j = 0; j < LENGTH; j++) begin
-      next[j] = pos[j] ^ (rotate(pos[(j+1)%LENGTH], NUM_DOMAINS) & rotate(pos[j], 2 * NUM_DOMAINS))
-          ^ pos[(j+LENGTH-1)%LENGTH] ^ NUM_CHAINS'(j);
-    end
-    for (int j = 0; j < LENGTH; j++) begin
-      pos[j] = (pos[j] & ~domain_mask[domain]) | (next[j] & domain_mask[domain]);
-    end
-  endtask
-
-  // Scan partition: chain c belongs to domain c mod D, a 1:r domain takes an
-  // edge at the end of every cycle t with t mod r = 0 when cg_en was high
-  assign scan_out = chain_pos[0];
-
-  always @(posedge clk) begin
-    logic [NUM_CHAINS-1:0] next[LENGTH];
-    next = chain_pos;
-    for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
-      if (cg_en[domain] && (cycle % (1 << cfg.ratio[domain]) == 0)) begin
-        if (scan_en) begin
-          for (int j = 0; j < LENGTH - 1; j++) begin
-            next[j] = (next[j] & ~domain_mask[domain]) | (next[j+1] & domain_mask[domain]);
-          end
-          next[LENGTH-1] = (next[LENGTH-1] & ~domain_mask[domain]) | (scan_in & domain_mask[domain]);
-        end else begin
-          capture_domain(next, domain);
-        end
-      end
-    end
-    chain_pos <= next;
-  end
-
-  // Work out every interval and pattern signature of the run
-  task automatic build_expected();
-    logic [NUM_CHAINS-1:0] pos[LENGTH];
-    logic [NUM_CHAINS-1:0] loaded[LENGTH];
-    logic [NUM_CHAINS-1:0] response[LENGTH];
-    logic have_response;
-    int response_interval;
-    int response_pattern;
-    blh_misr_model misr;
-    blh_misr_model pattern_misr;
-    misr = new();
-    pattern_misr = new();
-    model_weights();
-    have_response = 1'b0;
-    response_interval = 0;
-    response_pattern = 0;
-    misr.clear();
-    for (int interval = 0; interval <= INTERVALS; interval++) begin
-      int count;
-      count = (interval < INTERVALS) ? patterns_of[interval] : 1;
-      if (interval < INTERVALS) begin
-        prpg_model.reseed(table_entries[interval].seed, table_entries[interval].ctrl.hold_threshold,
-                          table_entries[interval].ctrl.weight_en);
-      end
-      for (int pattern = 0; pattern < count; pattern++) begin
-        pattern_misr.clear();
-        for (int j = 0; j < LENGTH; j++) begin
-          if (interval < INTERVALS) loaded[j] = prpg_model.step_bist();
-          if (have_response) begin
-            misr.step(compactor_model.compact(response[j], cfg.chain_mask));
-            pattern_misr.step(compactor_model.compact(response[j], cfg.chain_mask));
-          end
-        end
-        if (have_response) begin
-          expected_pattern_signature[response_interval][response_pattern] = pattern_misr.state;
-          if (response_pattern == patterns_of[response_interval] - 1) begin
-            expected_signature[response_interval] = misr.state;
-            misr.clear();
-          end
-        end
-        if (interval == INTERVALS) break;
-        pos = loaded;
-        for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
-          for (int pulse = 0; pulse < int'(cfg.pulses[domain]); pulse++) begin
-            capture_domain(pos, domain);
-          end
-        end
-        response = pos;
-        have_response = 1'b1;
-        response_interval = interval;
-        response_pattern = pattern;
-      end
-    end
-  endtask
+  `include "blh_slice_unit_domains.svh"
+  `include "blh_slice_unit_signatures.svh"
 
   // Central side: table replies, record credits and rerun grants. Like the
   // fabric, it takes nothing from the slice while rst_n is low.
@@ -133,14 +37,7 @@ module blh_slice_smoke_tb;
     down.table_rsp.valid <= 1'b0;
     down.ctrl.record_credit <= 1'b0;
     down.ctrl.rerun_grant <= 1'b0;
-    if (rst_n && up.prefetch.valid) begin
-      fork
-        begin
-          automatic int entry = int'(up.prefetch.entry);
-          reply_table(entry, TABLE_LATENCY);
-        end
-      join_none
-    end
+    if (rst_n && up.prefetch.valid) answer_prefetch(TABLE_LATENCY);
     if (rst_n && up.status.stopped && down.ctrl.hold) stopped_seen = 1'b1;
     if (rst_n && up.status.record_dropped) begin
       dropped_seen = 1'b1;
@@ -234,21 +131,17 @@ module blh_slice_smoke_tb;
       table_entries[interval].ctrl.weight_en = (interval == 1);
       table_entries[interval].ctrl.hold_threshold = (interval == 2) ? 4'd6 : 4'd0;
     end
-    build_expected();
+    model_weights();
+    build_expected(INTERVALS, LENGTH);
     for (int interval = 0; interval < INTERVALS; interval++) begin
       table_entries[interval].golden = (interval == 1 || (scenario == 2 && interval == 0))
           ? ~expected_signature[interval] : expected_signature[interval];
     end
 
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (4) @(negedge clk);
+    release_reset();
     $display("slice smoke: scenario %0d, snapshot and start", scenario);
     send_snapshot();
-    @(negedge clk);
-    down.ctrl.start = 1'b1;
-    @(negedge clk);
-    down.ctrl.start = 1'b0;
+    start_run();
 
     waited = 0;
     while (!up.status.done.valid && waited < TIMEOUT_CYCLES) begin
@@ -335,11 +228,7 @@ module blh_slice_smoke_tb;
   initial begin
     errors = 0;
     cycle  = 0;
-    for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
-      for (int chain = 0; chain < NUM_CHAINS; chain++) begin
-        domain_mask[domain][chain] = (chain % NUM_DOMAINS == domain);
-      end
-    end
+    set_domain_masks();
     // The ratioed run goes last, so a window fault there leaves the others checked
     foreach (SCENARIO_ORDER[index]) begin
       scenario = SCENARIO_ORDER[index];

@@ -9,7 +9,9 @@ module blh_slice_stream_tb;
   localparam int unsigned TIMEOUT_CYCLES = 100000;
   localparam int unsigned PART = 1;
 
-  logic [NUM_CHAINS-1:0] chain_pos[MAX_CHAIN_LEN];
+  typedef logic [NUM_CHAINS-1:0] chain_state_t[MAX_CHAIN_LEN];
+
+  chain_state_t chain_pos;
   logic [63:0] expected_signature[MAX_INTERVALS];
   logic [63:0] expected_pattern_signature[MAX_INTERVALS][MAX_PATTERNS];
   int patterns_of[MAX_INTERVALS];
@@ -35,21 +37,27 @@ module blh_slice_stream_tb;
   bit watch;
 
   `include "blh_slice_unit_common.svh"
+  `include "blh_slice_unit_signatures.svh"
 
   // Capture of every domain: each position takes its neighbour inverted
-  function automatic void capture_all(inout logic [NUM_CHAINS-1:0] pos[MAX_CHAIN_LEN]);
-    logic [NUM_CHAINS-1:0] next[MAX_CHAIN_LEN];
+  function automatic void capture_all(inout chain_state_t pos);
+    chain_state_t next;
     for (int j = 0; j < length; j++) begin
       next[j] = ~pos[(j+1)%length] ^ NUM_CHAINS'(j * 5 + 1);
     end
     for (int j = 0; j < length; j++) pos[j] = next[j];
   endfunction
 
+  // Capture a load unless the run has no capture pulses
+  function automatic void capture_response(inout chain_state_t pos);
+    if (!bare) capture_all(pos);
+  endfunction
+
   // Scan partition with every domain at 1:1 and one capture pulse per domain
   assign scan_out = chain_pos[0];
 
   always @(posedge clk) begin
-    logic [NUM_CHAINS-1:0] next[MAX_CHAIN_LEN];
+    chain_state_t next;
     next = chain_pos;
     if (cg_en == '1 && scan_en) begin
       for (int j = 0; j < length - 1; j++) next[j] = next[j+1];
@@ -60,56 +68,6 @@ module blh_slice_stream_tb;
     chain_pos <= next;
   end
 
-  // Work out every interval and pattern signature of the run
-  task automatic build_expected();
-    logic [NUM_CHAINS-1:0] pos[MAX_CHAIN_LEN];
-    logic [NUM_CHAINS-1:0] loaded[MAX_CHAIN_LEN];
-    logic [NUM_CHAINS-1:0] response[MAX_CHAIN_LEN];
-    logic have_response;
-    int response_interval;
-    int response_pattern;
-    blh_misr_model misr;
-    blh_misr_model pattern_misr;
-    misr = new();
-    pattern_misr = new();
-    have_response = 1'b0;
-    response_interval = 0;
-    response_pattern = 0;
-    misr.clear();
-    for (int interval = 0; interval <= intervals; interval++) begin
-      int count;
-      count = (interval < intervals) ? patterns_of[interval] : 1;
-      if (interval < intervals) begin
-        prpg_model.reseed(table_entries[interval].seed, table_entries[interval].ctrl.hold_threshold,
-                          table_entries[interval].ctrl.weight_en);
-      end
-      for (int pattern = 0; pattern < count; pattern++) begin
-        pattern_misr.clear();
-        for (int j = 0; j < length; j++) begin
-          if (interval < intervals) loaded[j] = prpg_model.step_bist();
-          if (have_response) begin
-            misr.step(compactor_model.compact(response[j], cfg.chain_mask));
-            pattern_misr.step(compactor_model.compact(response[j], cfg.chain_mask));
-          end
-        end
-        if (have_response) begin
-          expected_pattern_signature[response_interval][response_pattern] = pattern_misr.state;
-          if (response_pattern == patterns_of[response_interval] - 1) begin
-            expected_signature[response_interval] = misr.state;
-            misr.clear();
-          end
-        end
-        if (interval == intervals) break;
-        pos = loaded;
-        if (!bare) capture_all(pos);
-        response = pos;
-        have_response = 1'b1;
-        response_interval = interval;
-        response_pattern = pattern;
-      end
-    end
-  endtask
-
   // Central side: table replies and record credits after fixed latencies.
   // It takes nothing from the slice while rst_n is low, because the fabric
   // and the central units are in reset with the slice, and a slice flop that
@@ -119,14 +77,7 @@ module blh_slice_stream_tb;
     down.table_rsp.valid <= 1'b0;
     down.ctrl.record_credit <= 1'b0;
     down.ctrl.rerun_grant <= 1'b0;
-    if (rst_n && up.prefetch.valid) begin
-      fork
-        begin
-          automatic int entry = int'(up.prefetch.entry);
-          reply_table(entry, table_latency);
-        end
-      join_none
-    end
+    if (rst_n && up.prefetch.valid) answer_prefetch(table_latency);
     if (rst_n && up.record.valid) begin
       records.push_back(up.record.record);
       fork
@@ -215,7 +166,7 @@ module blh_slice_stream_tb;
       table_entries[interval].ctrl.patterns_m1 = PATTERN_W'(patterns - 1);
       table_entries[interval].ctrl.tp_en = NUM_TP'(interval);
     end
-    build_expected();
+    build_expected(intervals, length);
     expected_records = 0;
     for (int interval = 0; interval < count; interval++) begin
       table_entries[interval].golden = fail_mask[interval] ? ~expected_signature[interval]
@@ -223,9 +174,7 @@ module blh_slice_stream_tb;
       if (fail_mask[interval]) expected_records += diag ? 1 + patterns : 1;
     end
 
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
-    repeat (4) @(negedge clk);
+    release_reset();
     send_snapshot();
     watch = 1'b1;
     scan_en_q = 1'b0;
@@ -234,10 +183,7 @@ module blh_slice_stream_tb;
     boundary_checks = 0;
     boundary_late = 0;
     worst_late = 0;
-    @(negedge clk);
-    down.ctrl.start = 1'b1;
-    @(negedge clk);
-    down.ctrl.start = 1'b0;
+    start_run();
     waited = 0;
     while (!up.status.done.valid && waited < TIMEOUT_CYCLES) begin
       @(negedge clk);

@@ -96,6 +96,33 @@
     down.table_rsp.data <= table_entries[entry];
   endtask
 
+  // Answer the prefetch seen at this edge. Call it after the central side
+  // clears table_rsp.valid at the same edge, so that a reply with no latency
+  // wins.
+  task automatic answer_prefetch(input int latency);
+    fork
+      begin
+        automatic int entry = int'(up.prefetch.entry);
+        reply_table(entry, latency);
+      end
+    join_none
+  endtask
+
+  // Release the slice from reset and let it settle
+  task automatic release_reset();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+  endtask
+
+  // Start the run loaded by send_snapshot
+  task automatic start_run();
+    @(negedge clk);
+    down.ctrl.start = 1'b1;
+    @(negedge clk);
+    down.ctrl.start = 1'b0;
+  endtask
+
   // Send the run configuration as snapshot words
   task automatic send_snapshot();
     logic [RUN_CFG_WORDS*32-1:0] bits;
