@@ -133,16 +133,16 @@ module blh_fifo_tb;
 
   localparam int unsigned CYCLES = 20000;
   localparam int unsigned MIN_POPS = 2000;
+  localparam int unsigned RESET_PERIOD = 5000;
   localparam int unsigned LANES = 3;
 
-  logic clk;
-  logic rst_n;
-  logic run;
   int errors[LANES];
   int pops[LANES];
   int full_cycles[LANES];
   int empty_cycles[LANES];
   int total_errors;
+
+  `include "blh_unit_traffic.svh"
 
   // Shallow, medium and wide record lanes
   blh_fifo_lane #(
@@ -184,32 +184,9 @@ module blh_fifo_tb;
       .empty_cycles(empty_cycles[2])
   );
 
+  // Judge the run once the traffic has stopped
   initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  initial begin
-    rst_n = 1'b0;
-    run   = 1'b0;
-    repeat (3) @(posedge clk);
-    #2 rst_n = 1'b1;
-    run = 1'b1;
-
-    // Run traffic with resets landing in mid-transfer
-    for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
-      @(posedge clk);
-      if (cycle % 5000 == 4999) begin
-        $display("cycle %0d: reset under traffic", cycle + 1);
-        #3 rst_n = 1'b0;
-        @(posedge clk);
-        #3 rst_n = 1'b1;
-      end
-    end
-    run = 1'b0;
-    @(posedge clk);
-
-    // Judge the run
+    @(traffic_done);
     total_errors = 0;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       $display("lane %0d: %0d pops, %0d full cycles, %0d empty cycles, %0d errors", lane,

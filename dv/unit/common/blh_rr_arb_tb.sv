@@ -113,16 +113,16 @@ endmodule
 module blh_rr_arb_tb;
 
   localparam int unsigned CYCLES = 40000;
+  localparam int unsigned RESET_PERIOD = 10000;
   localparam int unsigned LANES = 3;
   localparam int unsigned LANE_N[LANES] = '{16, 5, 1};
 
-  logic clk;
-  logic rst_n;
-  logic run;
   int errors[LANES];
   int grants[LANES];
   int worst_wait[LANES];
   int total_errors;
+
+  `include "blh_unit_traffic.svh"
 
   // Full-size, odd-size and single requester lanes
   blh_rr_arb_lane #(
@@ -158,32 +158,9 @@ module blh_rr_arb_tb;
       .worst_wait(worst_wait[2])
   );
 
+  // Judge the run once the traffic has stopped
   initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
-
-  initial begin
-    rst_n = 1'b0;
-    run   = 1'b0;
-    repeat (3) @(posedge clk);
-    #2 rst_n = 1'b1;
-    run = 1'b1;
-
-    // Run traffic with resets in mid-stream
-    for (int unsigned cycle = 0; cycle < CYCLES; cycle++) begin
-      @(posedge clk);
-      if (cycle % 10000 == 9999) begin
-        $display("cycle %0d: reset under traffic", cycle + 1);
-        #3 rst_n = 1'b0;
-        @(posedge clk);
-        #3 rst_n = 1'b1;
-      end
-    end
-    run = 1'b0;
-    @(posedge clk);
-
-    // Judge the run
+    @(traffic_done);
     total_errors = 0;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
       $display("N=%0d: %0d grants, longest wait %0d grants, %0d errors", LANE_N[lane],

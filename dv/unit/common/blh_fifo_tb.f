@@ -1,0 +1,2 @@
++incdir+dv/unit/common
+dv/unit/common/blh_fifo_tb.sv

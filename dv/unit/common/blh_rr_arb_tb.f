@@ -1,0 +1,2 @@
++incdir+dv/unit/common
+dv/unit/common/blh_rr_arb_tb.sv
