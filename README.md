@@ -590,8 +590,11 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   `trst_n`. This departs from the reset table of the architecture.
 - The abort-bound proof holds the handshake timeouts at 0 to 5 cycles, and
   the slice harnesses and the slice reset checker name sequencer and
-  clock-controller states by their codes. The formal harnesses, the gate-level testbench and the mutant proof
-  wrappers repeat the port lists of the units they instantiate.
+  clock-controller states by their codes. The gate-level testbench and the
+  mutant proof wrappers repeat the port lists of the units they instantiate.
+  The formal harnesses connect each unit once, in shared setup files, except
+  the abort-bound harness, which wires the sequencer and guard as the slice
+  does, and harnesses with the same free inputs repeat their declarations.
 - In `random_traffic`, the timeout and recovery outcomes are checked against
   the specification's rules in the test itself, not through the scheduler
   model. A frozen partition's clock-gate window check rests during a warm
