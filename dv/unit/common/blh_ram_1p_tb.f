@@ -1,0 +1,2 @@
+dv/unit/common/blh_ram_1p_lane.sv
+dv/unit/common/blh_ram_1p_tb.sv
