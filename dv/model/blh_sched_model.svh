@@ -551,7 +551,12 @@ class blh_sched_model;
   // Requests and aborts of one partition reach the DUT in port order when 1,
   // else in order per request class and per abort source only
   bit strict_order = 1;
-  localparam int unsigned STREAMS = 8;
+  localparam int unsigned STREAMS = 9;
+  localparam int unsigned PRIO_STREAM = 8;
+
+  // Cycles after which a priority write ranks every decision, or -1 to let
+  // it act anywhere within K cycles like the other register writes
+  int prio_latency = -1;
 
   // Caps on the states kept and on the variants of one state per event
   int unsigned max_worlds = 4096;
@@ -589,6 +594,7 @@ class blh_sched_model;
     copy.max_worlds = max_worlds;
     copy.max_expand = max_expand;
     copy.strict_order = strict_order;
+    copy.prio_latency = prio_latency;
     copy.slack = slack;
     copy.cancel_slack = cancel_slack;
     copy.cycle = cycle;
@@ -626,6 +632,7 @@ class blh_sched_model;
     case (kind)
       blh_sched_input::IN_REQUEST: item.stream = strict_order ? STREAMS + partition : int'(value);
       blh_sched_input::IN_ABORT: item.stream = strict_order ? STREAMS + partition : 3 + int'(value);
+      blh_sched_input::IN_PRIO: item.stream = (prio_latency >= 0) ? PRIO_STREAM : 5;
       blh_sched_input::IN_REPORT_TAKEN: item.stream = 6;
       blh_sched_input::IN_STOPPED, blh_sched_input::IN_FAULTED, blh_sched_input::IN_RECOVERING: begin
         item.stream = 7;
@@ -701,12 +708,19 @@ class blh_sched_model;
     return possible ? "" : $sformatf("partition %0d stopped while not held", p);
   endfunction
 
-  // Apply every input older than K to every world
+  // Whether an input has reached the DUT for certain: after K cycles, or
+  // after exactly the priority latency for a priority write that has one
+  protected function bit seen_now(blh_sched_input item);
+    if (item.stream == PRIO_STREAM) return cycle - item.cycle >= longint'(prio_latency);
+    return cycle - item.cycle >= latency;
+  endfunction
+
+  // Apply every input that has reached the DUT for certain to every world
   protected function void force_seen();
     blh_sched_world next[$];
     bit due = 0;
     foreach (worlds[i]) begin
-      foreach (worlds[i].unseen[j]) if (cycle - worlds[i].unseen[j].cycle >= latency) due = 1;
+      foreach (worlds[i].unseen[j]) if (seen_now(worlds[i].unseen[j])) due = 1;
     end
     if (!due) return;
     foreach (worlds[i]) begin
@@ -714,7 +728,7 @@ class blh_sched_model;
       blh_sched_input keep[$];
       variant.push_back(worlds[i]);
       foreach (worlds[i].unseen[j]) begin
-        if (cycle - worlds[i].unseen[j].cycle >= latency) begin
+        if (seen_now(worlds[i].unseen[j])) begin
           blh_sched_world extra[$];
           foreach (variant[v]) variant[v].apply(worlds[i].unseen[j], extra);
           foreach (extra[e]) variant.push_back(extra[e]);
@@ -814,7 +828,8 @@ class blh_sched_model;
 
   // As expand, with the streams not marked relevant left unseen. Leaving a
   // stream unseen keeps every later outcome open, because its inputs are
-  // applied by force_seen or by the next expansion that needs them.
+  // applied by force_seen or by the next expansion that needs them. Priority
+  // writes with a latency of their own are applied only by force_seen.
   protected function void expand_streams(blh_sched_world world, bit relevant[],
                                          ref blh_sched_world out[$]);
     int unsigned stream_size[] = new[STREAMS + parts];
@@ -824,7 +839,7 @@ class blh_sched_model;
     foreach (world.unseen[j]) begin
       int unsigned stream = world.unseen[j].stream;
       rank.push_back(stream_size[stream]);
-      if (relevant[stream]) stream_size[stream]++;
+      if (relevant[stream] && (stream != PRIO_STREAM)) stream_size[stream]++;
     end
     foreach (stream_size[i]) combinations *= stream_size[i] + 1;
     if (combinations > max_expand) begin

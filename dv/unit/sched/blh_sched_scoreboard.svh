@@ -173,8 +173,9 @@ class sched_scoreboard;
   int unsigned model_events;
   logic [P-1:0] hold_prev;
   longint unsigned hold_change_cycle[P];
-  logic [1:0] prio_old[P];
-  longint unsigned prio_change_cycle[P];
+  // Priorities of the last samples, oldest first, the first being the one
+  // that ranks the decisions shown in this sample
+  logic [P-1:0][PRIO_W-1:0] prio_history[$];
   logic [P-1:0] stop_taken;
   logic [P-1:0] faulted_prev;
   logic [P-1:0] recovering_prev;
@@ -211,6 +212,7 @@ class sched_scoreboard;
     // Admissions wait behind one snapshot at a time, which the slow snapshot
     // phase stretches to about a hundred cycles
     model.slack = 400;
+    model.prio_latency = PRIO_LATENCY;
     // A cancel ends within the cancel deadline checked below, so a state that
     // still waits for one after that is dropped
     model.cancel_slack = 2 * P + 8 + model_latency;
@@ -221,6 +223,8 @@ class sched_scoreboard;
     model.configure(vif.cfg.budget, cost, prio, 64'(vif.cfg.update_mask), vif.cfg.hold_limit);
     lagged.delete();
     cfg_prev = vif.cfg;
+    prio_history.delete();
+    repeat (PRIO_LATENCY) prio_history.push_back(vif.cfg.prio);
   endfunction
 
   // The decision pipeline may act on a run end some cycles after the inputs
@@ -293,8 +297,6 @@ class sched_scoreboard;
     hold_prev = '0;
     stop_taken = '0;
     foreach (hold_change_cycle[p]) hold_change_cycle[p] = 0;
-    foreach (prio_old[p]) prio_old[p] = '0;
-    foreach (prio_change_cycle[p]) prio_change_cycle[p] = 0;
     faulted_prev = '0;
     recovering_prev = '0;
     cycle = 0;
@@ -359,8 +361,9 @@ class sched_scoreboard;
     errors++;
   endfunction
 
-  function int unsigned key_of(int unsigned p, int unsigned class_code, blh_sched_cfg_t cfg);
-    return ((2 - class_code) << 3) | (int'(cfg.prio[p]) << 1);
+  function int unsigned key_of(int unsigned p, int unsigned class_code,
+                              logic [P-1:0][PRIO_W-1:0] prio);
+    return ((2 - class_code) << 3) | (int'(prio[p]) << 1);
   endfunction
 
   function void note_request(int unsigned p, int unsigned class_code);
@@ -442,13 +445,7 @@ class sched_scoreboard;
       request_phase = 1;
       admissions[p]++;
       admit_cycle[p] = cycle;
-      key = key_of(p, request_class[p], cfg_prev);
-
-      // Rank by the priority before a write of the last cycles, which the
-      // decision may still have used
-      if ((cycle - prio_change_cycle[p] <= DECISION_LATENCY) && (prio_old[p] > cfg_prev.prio[p])) begin
-        key = ((2 - request_class[p]) << 3) | (int'(prio_old[p]) << 1);
-      end
+      key = key_of(p, request_class[p], prio_history[0]);
       if (!requested[p] && !uncertain[p]) begin
         fail($sformatf("partition %0d admitted without a request", p));
       end
@@ -474,7 +471,7 @@ class sched_scoreboard;
       end
       for (int unsigned q = 0; q < P; q++) begin
         if ((q != p) && (eligible_cycles[q] >= DECISION_LATENCY) && !uncertain[q] && (key_of(
-                q, request_class[q], cfg_prev
+                q, request_class[q], prio_history[0]
             ) > key)) begin
           fail($sformatf("partition %0d admitted ahead of waiting partition %0d", p, q));
         end
@@ -765,9 +762,6 @@ class sched_scoreboard;
           !vif.sched_status[p].guarded && !vif.sched_status[p].busy && !vif.report_pending[p] &&
           (BUDGET_W'(cfg.cost[p]) <= cfg.budget) && (cycle - last_end[p] > 4) &&
           (cycle - last_abort[p] > 4) && (cancel_deadline[p] == 0);
-      if (cfg.prio[p] != cfg_prev.prio[p]) begin
-        eligible = 0;
-      end
       eligible_cycles[p] = eligible ? eligible_cycles[p] + 1 : 0;
     end
 
@@ -798,8 +792,6 @@ class sched_scoreboard;
         model.cost_write(p, cfg.cost[p]);
       end
       if (cfg.prio[p] != cfg_prev.prio[p]) begin
-        prio_old[p] = cfg_prev.prio[p];
-        prio_change_cycle[p] = cycle;
         foreach (lagged[i]) lagged[i].prio_write(p, cfg.prio[p]);
         model.prio_write(p, cfg.prio[p]);
       end
@@ -868,6 +860,8 @@ class sched_scoreboard;
       over_history[p] = {over_history[p][62:0], BUDGET_W'(cfg.cost[p]) > cfg.budget};
     end
     cfg_prev = cfg;
+    prio_history.push_back(cfg.prio);
+    void'(prio_history.pop_front());
     report_prev = vif.report_pending;
     sm_request_prev = vif.sm_test_req;
     sm_abort_prev = vif.sm_abort;

@@ -91,6 +91,7 @@ module blh_sched_tb;
   sched_test test;
   sched_rerequest_case rerequest;
   sched_cancel_request_case cancel_request;
+  sched_prio_write_case prio_write;
   longint unsigned cycle_limit;
   longint unsigned cycles;
 
@@ -131,6 +132,7 @@ module blh_sched_tb;
     test = new(vif, mon);
     rerequest = new(test);
     cancel_request = new(test);
+    prio_write = new(test);
     vif.rst_n = 1'b0;
     vif.cfg = '0;
     test.run_agents();
@@ -201,6 +203,8 @@ module blh_sched_tb;
     cancel_request.run();
     test.default_config();
     rerequest.run();
+    test.default_config();
+    prio_write.run();
 
     failures = error_count();
     $display("directed checks: %0d, cycles: %0d", test.checks, cycles);

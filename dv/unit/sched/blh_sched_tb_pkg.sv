@@ -10,6 +10,13 @@ package blh_sched_tb_pkg;
   // Cycles the scheduler may take to act on an input
   localparam int unsigned DECISION_LATENCY = 6;
 
+  // A PART_COST priority write ranks the decisions on a request that is high
+  // in the cycle before the write completes, a cycle ahead of a BUDGET write.
+  // Behind the scheduler's port register the new priority ranks every
+  // admission, hold and resume shown from the third cycle on.
+  localparam int unsigned PRIO_LEAD = 1;
+  localparam int unsigned PRIO_LATENCY = 3;
+
   // After reset a slice shows a free status until its own reset has released
   // and the status has crossed the fabric. The testbench fabric adds
   // FABRIC_STAGES + 2 cycles, so the first true status arrives a round trip
@@ -408,5 +415,6 @@ package blh_sched_tb_pkg;
   `include "blh_sched_test.svh"
   `include "blh_sched_rerequest.svh"
   `include "blh_sched_cancel_request.svh"
+  `include "blh_sched_prio_write.svh"
 
 endpackage

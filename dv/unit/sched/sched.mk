@@ -29,6 +29,7 @@ SCHED_TB_DEPS = $(SCHED_TB) \
 	dv/unit/sched/blh_sched_test.svh \
 	dv/unit/sched/blh_sched_rerequest.svh \
 	dv/unit/sched/blh_sched_cancel_request.svh \
+	dv/unit/sched/blh_sched_prio_write.svh \
 	dv/model/blh_sched_model.svh
 
 # The scheduler runs carry a reference model whose search is slow at -O0
