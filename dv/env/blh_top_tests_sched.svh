@@ -775,6 +775,78 @@ task source_priorities();
   end
   meet_check_idle("every source and priority");
   meet_stop_model();
+
+  // The model takes admissions at quiesce_req, after the snapshot, so it
+  // cannot place a priority write between a decision and its quiesce_req.
+  // These orders are checked against the rule alone.
+  env.apb.write(blh_top_regs::part_cost(MEET_PART), (MEET_PRIO << 8) | MEET_COST);
+  for (int offset = -2; offset <= 3; offset++) meet_prio_write(run, rival_run, offset);
+  meet_check_idle("priority writes around a request");
+endtask
+
+// A PART_COST write completes offset cycles after the safety manager
+// requests both partitions in one cycle, and lifts the rival above the
+// partition under test. The new priority ranks those requests exactly when
+// the write completes no later than PRIO_LEAD cycles after them.
+localparam int PRIO_LEAD = 1;
+
+task meet_prio_write(blh_top_run run, blh_top_run rival_run, int offset);
+  longint unsigned request_cycle;
+  longint unsigned done_cycle;
+  int measured;
+  int expected;
+  int first = -1;
+  bit [31:0] unused;
+  bit error;
+  string what = $sformatf("PART_COST write %0d cycles after the request", offset);
+  blh_top_log::info(what);
+  env.apb.write(blh_top_regs::part_cost(MEET_RIVAL), (MEET_RIVAL_PRIO << 8) | MEET_COST);
+  env.arm(run);
+  env.arm(rival_run);
+
+  // Start the write in cycle 1, so that it completes in cycle 3
+  env.wait_cycles(1);
+  fork
+    begin
+      env.wait_cycles(3 - offset);
+      request_cycle = env.cycle();
+      env.sm.vif.test_req[MEET_PART]  = 1'b1;
+      env.sm.vif.test_req[MEET_RIVAL] = 1'b1;
+      env.wait_cycles(1);
+      env.sm.vif.test_req[MEET_PART]  = 1'b0;
+      env.sm.vif.test_req[MEET_RIVAL] = 1'b0;
+    end
+    begin
+      env.wait_cycles(1);
+      env.apb.transfer(1, blh_top_regs::part_cost(MEET_RIVAL), (3 << 8) | MEET_COST, 4'hF, unused,
+                       error, 0, 1);
+      done_cycle = env.cycle() - 1;
+    end
+  join
+  measured = int'(done_cycle) - int'(request_cycle);
+  if (error) blh_top_log::error({what, ": write refused"});
+  if (measured != offset) begin
+    blh_top_log::error($sformatf("%s: the write completed %0d cycles after the request", what,
+                                 measured));
+  end
+
+  // Take the first partition to raise quiesce_req
+  if (env.part_vif.quiesce_req[MEET_PART] || env.part_vif.quiesce_req[MEET_RIVAL]) begin
+    blh_top_log::error({what, ": quiesce_req already high"});
+  end
+  for (int unsigned waited = 0; waited < 20000 && first < 0; waited++) begin
+    env.wait_cycles(1);
+    if (env.part_vif.quiesce_req[MEET_RIVAL]) first = MEET_RIVAL;
+    else if (env.part_vif.quiesce_req[MEET_PART]) first = MEET_PART;
+  end
+  expected = (measured <= PRIO_LEAD) ? MEET_RIVAL : MEET_PART;
+  blh_top_log::info($sformatf("%s: partition %0d admitted first", what, first));
+  if (first != expected) begin
+    blh_top_log::error($sformatf("%s: partition %0d admitted first, expected %0d", what, first,
+                                 expected));
+  end
+  meet_finish(expected == MEET_PART ? run : rival_run, what);
+  meet_finish(expected == MEET_PART ? rival_run : run, what);
 endtask
 
 // ---------------------------------------------------------------------------
