@@ -717,9 +717,13 @@ Every run end gives one ``sm_done`` pulse for its partition with
 ``RESULT`` register. A run that was admitted (its snapshot was requested) and
 did not pass also gives one fault report, as does every recovery. A request
 cancelled before admission, or refused for budget before admission, gives
-``sm_done`` only. Two ends of one partition never share a cycle. When the end
-of a run meets a cancellation or refusal of the request pending behind it,
-the end of the run goes out first and the other follows in a later cycle.
+``sm_done`` only. Two ends of one partition never share a cycle. The
+scheduler refuses a request pending behind a run only once the run has
+ended, so the refusal's ``sm_done`` comes after the run's own. A cancellation
+of that request by an abort can come before or after the run's own end (see
+Aborts). A warm reset clears the scheduler's run state, so a request taken
+after the reset can be refused or cancelled before the end of a run that the
+guard keeps or recovers.
 Each cycle in which ``sm_done[p]`` is high carries one end, so two ends in
 consecutive cycles show as ``sm_done[p]`` high for two cycles.
 
@@ -771,7 +775,8 @@ round-robin among equals.
 
 A run's cost is ``PART_COST.cost`` as it reads at admission, and a later
 write to it changes only later runs. ``PART_COST.prio`` is read live, for
-holds and resumes as well as for admissions.
+holds and resumes as well as for admissions, from the cycle given under
+Budget.
 
 After the internal warm reset releases, the scheduler admits nothing for a
 round trip (see `Builds`_) plus three cycles, which is 7 cycles in the small
@@ -783,30 +788,50 @@ during that time stay pending.
 Budget
 ~~~~~~
 
-The counted sum never exceeds the enforced budget. A ``BUDGET`` write
-reaches the scheduler in step with ``sm_test_req``. The scheduler acts on
-the new value two cycles after the write completes (``PREADY`` high), at
-the same point as on a request that is high in the write's completion
-cycle. A request that is high only in earlier cycles can therefore be
-refused on the old value, and its ``sm_done`` with BUDGET can come after the
-write. An increase of ``BUDGET`` is enforced at once. When ``BUDGET`` falls below the counted sum, runs are
-held, lowest priority first, until the counted sum of the rest fits. A held
-run stops at its next shift cycle outside a capture window, within one
-capture window plus one shift period, and its cost leaves the counted sum
-once its slice reports it stopped. Only a report sent after the latest hold
-or resume of that run counts, so the scheduler ignores the stopped status
-for a round trip plus three cycles after each hold change. Budget writes in
-quick succession (lowered, raised and lowered again) therefore never release
-the cost of a run that is still shifting. The enforced budget takes the new
-value once the held runs have stopped. While a decrease is pending, nothing is
-admitted or resumed. A held run whose cost alone exceeds ``BUDGET``, or that
-stays held ``HOLD_LIMIT`` cycles, ends through the abort exit with BUDGET.
-Held runs resume in priority order as budget frees, before any new admission
-of equal or lower priority. A run held while its snapshot is still copying
-is started with its hold already set, and reports stopped before its first
-pulse. If it must end for budget before it starts, it ends with BUDGET
-without touching the partition. A hold that lands on an interval boundary
-reseeds and compares that boundary exactly once.
+The counted sum never exceeds the enforced budget. The scheduler acts on a
+request that is high on ``sm_test_req`` in cycle c from cycle c + 2 on. It
+acts on a ``BUDGET`` write, and on the priority that a ``PART_COST`` write
+sets, from the cycle given below, counted from the cycle in which the write
+completes (``PREADY`` high).
+
+===================== ======================= =================================
+Write                 Acted on                Same point as a request high in
+===================== ======================= =================================
+``BUDGET``            2 cycles after the      The write's completion cycle
+                      completion
+``PART_COST.prio``    1 cycle after the       The cycle before the write's
+                      completion              completion
+===================== ======================= =================================
+
+A request that is high only in cycles before the completion of a ``BUDGET``
+write can therefore be refused on the old value, and its ``sm_done`` with
+BUDGET can come after the write. A new priority ranks every admission, hold
+and resume that the scheduler decides from that cycle on, and every earlier
+decision uses the old priority. For example, when two partitions are
+requested in the same cycle c and nothing else is pending or in a snapshot,
+and a write changes the priority of one of them, the first admission follows
+the new priority if the write completes in cycle c + 1 or earlier, and the
+old priority if it completes in cycle c + 2 or later.
+
+An increase of ``BUDGET`` is enforced at once. When ``BUDGET`` falls below
+the counted sum, runs are held, lowest priority first, until the counted sum
+of the rest fits. A held run stops at its next shift cycle outside a capture
+window, within one capture window plus one shift period, and its cost leaves
+the counted sum once its slice reports it stopped. Only a report sent after
+the latest hold or resume of that run counts, so the scheduler ignores the
+stopped status for a round trip plus three cycles after each hold change.
+Budget writes in quick succession (lowered, raised and lowered again)
+therefore never release the cost of a run that is still shifting. The
+enforced budget takes the new value once the held runs have stopped. While a
+decrease is pending, nothing is admitted or resumed. A held run whose cost
+alone exceeds ``BUDGET``, or that stays held ``HOLD_LIMIT`` cycles, ends
+through the abort exit with BUDGET. Held runs resume in priority order as
+budget frees, before any new admission of equal or lower priority. A run
+held while its snapshot is still copying is started with its hold already
+set, and reports stopped before its first pulse. If it must end for budget
+before it starts, it ends with BUDGET without touching the partition. A hold
+that lands on an interval boundary reseeds and compares that boundary
+exactly once.
 
 Aborts
 ~~~~~~
@@ -817,11 +842,11 @@ in the same cycle: the abort wins and the request is dropped. An abort when
 nothing is pending or running for that partition has no effect. An abort of
 a run that also has a new request pending behind it ends both, the run with
 its own ``sm_done`` ABORTED through the exit and the pending request with
-another. A second abort that arrives before the first cancellation's
-``sm_done`` has gone out merges into it. A request that arrives after an
-abort is kept. When an abort meets a pending request that the scheduler is
-refusing for budget, the order is free, and the request ends once with either
-ABORTED or BUDGET.
+another ABORTED, in either order. A second abort that arrives before the
+first cancellation's ``sm_done`` has gone out merges into it. A request that
+arrives after an abort is kept. When an abort meets a pending request that
+the scheduler is refusing for budget, the order is free, and the request
+ends once with either ABORTED or BUDGET.
 
 ============================================== =================================
 Partition state when the abort arrives         Outcome
@@ -866,7 +891,10 @@ of ``sm_done``, is ignored for that run. The safety manager then sees
 abort than stated above, and a fault report if that result is FAIL, so the
 abort is never lost without trace. If a request for that partition is
 pending behind the run, the abort cancels it, and the request ends with its
-own ``sm_done`` ABORTED in a later cycle. Otherwise the abort has no effect.
+own ``sm_done`` ABORTED and no fault report. The cancellation does not wait
+for the run, so the order of the two ends is free. They belong to different
+requests, and only the run's own end can give a fault report. Otherwise the
+abort has no effect.
 A result that is not PASS or FAIL (a timeout, ACK_STUCK or reset-timeout
 fault) is kept even when an abort arrives in time.
 
