@@ -301,8 +301,13 @@ class blh_sm_agent;
     for (int unsigned p = 0; p < PARTS; p++) begin
       int unsigned result;
       bit of_run;
+      bit known;
       if (vif.done[p] !== 1'b1) continue;
       result = vif.result[p];
+
+      // The scheduler still knows a run that no warm reset kept, recovered
+      // or may have dropped
+      known = run_open[p] && !run_kept[p];
 
       // A run ends only once quiesce_req and then quiesce_ack have fallen,
       // except when a timeout holds it or a warm reset kept its end. An end
@@ -312,8 +317,8 @@ class blh_sm_agent;
           (part_vif.quiesce_ack[p] !== 1'b1 || run_kept[p] ||
            result inside {MODEL_RESET_TIMEOUT, MODEL_ACK_STUCK});
 
-      // An ABORTED or BUDGET end taken for the run's may have been the
-      // cancellation of the request behind it, which the run's own end can follow
+      // An end taken for the run's may have been the cancellation or refusal
+      // of a request, which the run's own end can follow
       if (!of_run && run_doubt[p] && (result == MODEL_PASS || result == MODEL_FAIL ||
                                       result == MODEL_QUIESCE_TIMEOUT)) begin
         foreach (owed[p][i]) if (owed[p][i].cycle == run_doubt_cycle[p]) owed[p][i].required = 0;
@@ -330,7 +335,11 @@ class blh_sm_agent;
           end
         end
       end
-      run_doubt[p] = of_run && (result == MODEL_ABORTED || result == MODEL_BUDGET);
+      // A cancellation is ABORTED, and a refusal of the request behind a run
+      // that the scheduler knows comes after the run's own end, so only an
+      // ABORTED end of such a run is in doubt. After a warm reset a request
+      // can also be refused before the end of a kept or recovered run.
+      run_doubt[p] = of_run && (result == MODEL_ABORTED || (result == MODEL_BUDGET && !known));
       run_doubt_cycle[p] = now;
       counted_dones++;
       if (result > MODEL_ACK_STUCK) begin
