@@ -505,18 +505,6 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
 
 ## Known issues
 
-- Under "Aborts" the specification says that an abort after a run's result
-  is fixed cancels the request pending behind the run, which ends with its
-  own `sm_done` ABORTED "in a later cycle". The RTL can send that cancel a
-  few cycles before the run's own `sm_done` (3 cycles in the large build's
-  `random_traffic_s8`). If "later" means after the run's end, this is an
-  ordering deviation, and no report is lost either way. The run-end count of
-  the safety-manager agent accepts either of two ABORTED or BUDGET ends
-  after a release as the run's own, and its report with either code.
-- The specification gives no latency from a `PART_COST` priority write to
-  the admission decisions that use it, where it gives two cycles for a
-  `BUDGET` write. The scheduler unit test's ranking check accepts the
-  priority from before a write in its last six cycles.
 - The small top has not been routed (`make pnr-small`). Its first two runs
   failed detailed placement in CTS after hold repair had put 7,005 and then
   738 buffers on the input ports and slice pins, with the clock insertion in
@@ -616,9 +604,13 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   chain-mask word of every partition over the TAP, not every word, because a
   TAP read costs about 1,400 cycles. The small build reads them all.
 - The run-end count of the safety-manager agent allows more than one end
-  where requests cannot be told apart at the ports: `sm_test_req` held high,
-  merged requests, TAP commands and periodic-timer requests. A duplicate end
-  there shows only where the test itself counts its ends.
+  where requests cannot be told apart at the ports: `sm_test_req` held
+  high, merged requests, TAP commands and periodic-timer requests. A
+  duplicate end there shows only where the test itself counts its ends. It
+  takes an ABORTED end after a release as the run's own only provisionally,
+  because the cancellation of the request behind the run may come first,
+  and when a BUDGET end follows it, it accepts the run's report with either
+  code.
 - The top-level run-end sweeps meet PASS, FAIL, ABORTED and BUDGET ends only
   in the release wait, so their recovery and drop outcomes are shown by the
   RESET_TIMEOUT and QUIESCE_TIMEOUT sweeps, `reset_warm_pulses` and the
@@ -626,8 +618,8 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   ACK_STUCK ends are swept only in the slice and scheduler unit tests.
 - The scheduler model merges states whose refusal or cancel windows differ
   only in age, keeping the youngest. Its cap of 8,192 states held with a
-  peak of 4,824 on the large build's seed 5, and the other seeds stay lower.
-  That is measured on seeds 1 to 5, not shown for every seed.
+  peak of 3,216 on the large build's seed 5, measured on seeds 1 to 6 of
+  the large build and 1 and 2 of the small, not shown for every seed.
 - `scripts/mutants.py` (383 lines, with its `draw` verb) and
   `scripts/coverage_report.py` (318 lines) are still longer than a short
   script that calls the tools.
