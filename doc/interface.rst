@@ -130,7 +130,8 @@ ones, wait for ``reset_done`` high, ``reset_req`` low, wait for
 ``reset_done`` low, ``clamp`` low, ``quiesce_req`` low, wait for
 ``quiesce_ack`` low. Every wait has its timeout (see `Timeouts`_). Recovery
 ends with ``sm_done`` and result RECOVERED and a fault report, because the
-run it ended has no requester left. A partition whose faulted flag was set
+run it ended has no requester left. An abort during recovery has no effect
+on it. A partition whose faulted flag was set
 before the warm reset stays faulted. While a partition is recovering or
 faulted, no run is admitted to it. Every other register, the scheduler state
 and the fail log return to their reset values. The interval tables and the
@@ -707,8 +708,8 @@ Code Name             Meaning
 6    QUIESCE_TIMEOUT  ``quiesce_ack`` did not rise in time
 7    RESET_TIMEOUT    ``reset_done`` did not rise, or did not fall, in time
 8    RECOVERED        Run ended by a warm reset and recovered
-9    ACK_STUCK        ``quiesce_ack`` or ``reset_done`` stayed high before a
-                      request, or ``quiesce_ack`` stayed high after release
+9    ACK_STUCK        ``quiesce_ack`` stayed high before a request or after
+                      release (see Timeouts)
 15   NONE             No run has ended since reset (``RESULT`` only)
 ==== ================ ======================================================
 
