@@ -6,7 +6,7 @@ PNR_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 PNR_RESULTS = $(PNR_OUT)/results/asap7
 LARGE_CENTRAL_UNITS := access scheduler diag fabric
 
-.PHONY: pnr pnr-check-flow pnr-small pnr-slice-small pnr-slice-large pnr-report \
+.PHONY: pnr pnr-check-flow pnr-small pnr-slice-small pnr-slice-large pnr-report synth-top-small \
   $(addprefix pnr-central-large-,$(LARGE_CENTRAL_UNITS))
 
 pnr: pnr-small pnr-slice-large $(addprefix pnr-central-large-,$(LARGE_CENTRAL_UNITS))
@@ -45,6 +45,16 @@ pnr-small: pnr-slice-small
 	@echo "=== pnr small build: blh_lbist"
 	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/small/config.mk finish
 	@echo "=== pnr small build: blh_lbist done, results in $(PNR_RESULTS)/blh_lbist_small/base"
+
+# Synthesize the small top around the slice macro, as pnr-small does first
+synth-top-small: pnr-check-flow
+	@for view in blh_slice.lef blh_slice_typ.lib; do \
+	  file=$(PNR_RESULTS)/blh_lbist_small_blh_slice/base/$$view; \
+	  if [[ ! -e $$file ]]; then echo "synth-top-small: $$file is missing, run make pnr-slice-small first"; exit 1; fi; \
+	done
+	@echo "=== synthesis small build: blh_lbist around its slice macros"
+	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/small/config.mk synth
+	@echo "=== synthesis small build: blh_lbist done, netlist $(PNR_RESULTS)/blh_lbist_small/base/1_2_yosys.v"
 
 # Summarize the routed blocks
 PNR_REPORT_BLOCKS ?= slice-small small slice-large $(addprefix central-large-,$(LARGE_CENTRAL_UNITS))
