@@ -105,13 +105,20 @@ $(BLOCK_TIMING): timing-central-large-%: pnr-check-flow
 GLS_OUT ?= $(BUILD_DIR)/gls
 GLS_TESTS ?= bist_e2e reset_warm_short
 GLS_TIMEOUT ?= 7200
+GLS_PLUSARGS ?=
 GLS_CASE = dv/tests/cases/blh_gls_small.txt
 GLS_TB = dv/gls/blh_gls_tb.v dv/gls/blh_gls_part.v syn/gls/blh_gls_known_chk.v
-GLS_NETLISTS = $(PNR_RESULTS)/blh_lbist_small/base/6_final.v \
+GLS_NETLISTS ?= $(PNR_RESULTS)/blh_lbist_small/base/6_final.v \
   $(PNR_RESULTS)/blh_lbist_small_blh_slice/base/6_final.v
 GLS_SYNTH_NETLIST ?= $(BUILD_DIR)/syn/results/asap7/blh_lbist_small/base/1_2_yosys.v
 GLS_STDCELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GLS_CELLS = $(wildcard $(GLS_STDCELLS)/*RVT*.v) $(GLS_STDCELLS)/empty.v syn/gls/fakeram7_64x256.v
+GLS_SEQ_CELLS = $(wildcard $(GLS_STDCELLS)/*SEQ_RVT*.v)
+# The flop models get a 10 ps clock-to-output delay. Every cell model has
+# zero delay, so a flop whose clock passes more tree buffers than its
+# driver's would take the driver's new value in the same time step.
+GLS_FLOP_CELLS = $(GLS_OUT)/cells/asap7_seq_rvt_delayed.v
+GLS_CELLS = $(filter-out $(GLS_SEQ_CELLS),$(wildcard $(GLS_STDCELLS)/*RVT*.v)) $(GLS_FLOP_CELLS) \
+  $(GLS_STDCELLS)/empty.v syn/gls/fakeram7_64x256.v
 
 .PHONY: gls-small gls-synth-small gls-rtl-small gls-cases
 
@@ -131,6 +138,13 @@ define gls_run
 	  if [[ ! -f $$netlist ]]; then echo "gls $(1): $$netlist is missing"; exit 1; fi; \
 	done
 	@if [[ ! -d $(GLS_STDCELLS) ]]; then echo "gls $(1): no ASAP7 cell models in $(GLS_STDCELLS)"; exit 1; fi
+	@if [[ -z "$(GLS_SEQ_CELLS)" ]]; then echo "gls $(1): no ASAP7 flop models in $(GLS_STDCELLS)"; exit 1; fi
+	@echo "=== gls $(1): flop models with a 10 ps clock-to-output delay"
+	@mkdir -p $(GLS_OUT)/cells
+	@sed -E 's/^([[:space:]]*)buf \((QN?), /\1buf #(0.01) (\2, /' $(GLS_SEQ_CELLS) > $(GLS_FLOP_CELLS)
+	@if grep -qE '^[[:space:]]*buf \(QN?,' $(GLS_FLOP_CELLS) || ! grep -q 'buf #(0.01) (Q' $(GLS_FLOP_CELLS); then \
+	  echo "gls $(1): the flop models in $(GLS_SEQ_CELLS) did not take the output delay"; exit 1; \
+	fi
 	@echo "=== gls $(1): compile"
 	@mkdir -p $(GLS_OUT)/$(1)
 	iverilog -g2012 -o $(GLS_OUT)/$(1)/sim -s blh_gls_tb $(GLS_CELLS) $(2) $(GLS_TB) \
@@ -142,7 +156,7 @@ define gls_run
 	  log=$(GLS_OUT)/$(1)/$$test.log; \
 	  start=$$(date +%s); \
 	  timeout $(GLS_TIMEOUT) stdbuf -oL vvp -n $(GLS_OUT)/$(1)/sim +TEST=$$test +CASE=$(GLS_CASE) \
-	    > $$log 2>&1 || status=1; \
+	    $(GLS_PLUSARGS) > $$log 2>&1 || status=1; \
 	  grep -E '^(PASS|FAIL|GLS:)|ERROR' $$log | head -n 16; \
 	  if grep -q '^PASS' $$log && grep -q '^GLS: PASS' $$log; then \
 	    echo "gls $(1) $$test: PASS in $$(( $$(date +%s) - start )) s"; \
@@ -175,7 +189,7 @@ gls-rtl-small:
 	  echo "=== gls rtl-small: $$test"; \
 	  log=$(GLS_OUT)/rtl-small/$$test.log; \
 	  $(GLS_OUT)/rtl-small/obj/sim +TEST=$$test +CASE=$(GLS_CASE) +verilator+seed+$(SEED) \
-	    +verilator+rand+reset+2 > $$log 2>&1 || status=1; \
+	    +verilator+rand+reset+2 $(GLS_PLUSARGS) > $$log 2>&1 || status=1; \
 	  grep -E '^(PASS|FAIL|GLS:)|ERROR|%Error' $$log | head -n 16; \
 	  if grep -q '^PASS' $$log && ! grep -q '%Error' $$log; then \
 	    echo "gls rtl-small $$test: PASS"; \
