@@ -26,22 +26,53 @@ Target                           Netlist
 ================================ ==============================================
 ``make gls-small``               The routed small build, the top's
                                  ``6_final.v`` with the slice macro's
-                                 ``6_final.v``, under ``build/pnr/``
-``make gls-synth-small``         The small build after ``make synth-small``
-                                 (``1_2_yosys.v``)
+                                 ``6_final.v``, from the layout results under
+                                 ``PNR_OUT`` (``build/pnr`` by default)
+``make gls-synth-small``         The whole small build after
+                                 ``make synth-small`` (``1_2_yosys.v``)
 ``make gls-rtl-small``           The RTL, with the same testbench in Verilator
                                  and the bound checkers on
 ``make gls-cases``               Writes the case file from the reference model
 ================================ ==============================================
 
-A missing netlist or cell-model folder fails the target. To use layout
-results from another work folder, set ``PNR_OUT`` (for example
-``make gls-small PNR_OUT=/path/to/build/pnr``). ``GLS_TESTS`` selects the
-tests and ``GLS_TIMEOUT`` (7,200 s) limits each. Logs go to
-``build/gls/<netlist>/<test>.log``. A test passes when its log has a line
-``PASS <test>`` and a line ``GLS: PASS``. With ``+TRACE`` the testbench
-prints every change at the tested partition's control ports, so you can
-compare a gate-level run with the RTL run cycle by cycle.
+``make gls-small`` reads ``results/asap7/blh_lbist_small/base/6_final.v``
+and ``results/asap7/blh_lbist_small_blh_slice/base/6_final.v`` under
+``PNR_OUT``. To run it on a layout made in another clone, point ``PNR_OUT``
+at that clone's ``build/pnr`` folder::
+
+   make gls-small FLOW_HOME=/opt/orfs/flow PNR_OUT=/path/to/clone/build/pnr
+
+The run only reads that folder, and its logs stay in your own ``build/gls``.
+Note that the layout targets take ``PNR_OUT`` relative to your work folder,
+so give it an absolute path only for the gate-level run.
+
+To simulate other netlists, set ``GLS_NETLISTS`` to their files and
+``GLS_OUT`` to a folder of their own, to keep their logs apart. The small top
+synthesized around its slice macros, with the routed slice at every slice
+position, is run this way. ``make synth-top-small`` writes that top as the
+first step of ``make pnr-small`` does, and it needs the slice's abstract from
+``make pnr-slice-small`` in ``build/pnr``::
+
+   make synth-top-small FLOW_HOME=/opt/orfs/flow
+   make gls-small FLOW_HOME=/opt/orfs/flow GLS_OUT=build/gls/top-synth \
+     GLS_NETLISTS="build/pnr/results/asap7/blh_lbist_small/base/1_2_yosys.v \
+     build/pnr/results/asap7/blh_lbist_small_blh_slice/base/6_final.v"
+
+Before the top is routed, you can run its netlist after clock tree synthesis
+the same way. Write it from ``4_cts.odb`` with OpenROAD (``read_db``, then
+``write_verilog``) and set ``GLS_NETLISTS`` to it and the slice's
+``6_final.v``. That netlist still contains the tap cells, which the cell
+models define as empty modules.
+
+A missing netlist, cell-model folder or flop model fails the target.
+``GLS_TESTS`` selects the tests and ``GLS_TIMEOUT`` (7,200 s) limits each.
+Logs go to ``<target>/<test>.log`` under ``GLS_OUT`` (``build/gls`` by
+default), where the target is ``small``, ``synth-small`` or ``rtl-small``.
+A test passes when its log has a line ``PASS <test>`` and a line
+``GLS: PASS``. ``GLS_PLUSARGS`` passes plusargs to the simulation. With
+``GLS_PLUSARGS=+TRACE`` the testbench prints every change at the tested
+partition's control ports, so you can compare a gate-level run with the RTL
+run cycle by cycle.
 
 Testbench
 ---------
@@ -134,22 +165,46 @@ one after ``por_n`` releases, that these outputs have no unknown bit:
 ``part_reset_req``, ``part_quiesce_req``, ``sm_done``, ``sm_result``,
 ``sm_fault_valid``, ``sm_fault_partition``, ``sm_fault_code``,
 ``sm_fault_interval``, ``irq``, ``PREADY``, ``PSLVERR``, ``ate_in_ready``,
-``ate_out_valid`` and ``tdo_en``. The check continues through the one-cycle warm reset.
+``ate_out_valid`` and ``tdo_en``. The check continues through the one-cycle
+warm reset.
 
-The table RAM macro ``fakeram7_64x256`` has no simulation model in the flow,
-so ``syn/gls/fakeram7_64x256.v`` provides one. Its read data turn unknown
-after every cycle without a read, and a write with an unknown enable or
-address spoils the rows it may have hit, so the wrapper's read-hold register
-must not depend on the macro keeping its output.
+Cell models
+-----------
+
+The run compiles the RVT models of the flow's
+``platforms/asap7/verilog/stdcell`` folder with its ``empty.v``, which
+defines the tap, filler and decap cells. The flow leaves those physical-only
+cells out of ``6_final.v`` in any case, and the hold buffers it inserts are
+``BUFx2`` cells, so a routed netlist needs no other model. A cell without a
+model fails the compile.
+
+Every cell model has zero delay, and in a routed netlist the clock reaches
+the flops through a tree of buffers. Each buffer costs Icarus an event, so a
+flop whose clock passes more buffers than that of the flop driving it can
+take the driver's new value in the same time step. Four buffers are enough
+on a path through one inverter. The routed slice has every flop four buffers
+behind its ``clk`` pin, while the top's flops after synthesis sit on ``clk``
+itself. The target therefore copies the flop models to ``build/gls/cells/``
+with a 10 ps delay on every flop and latch output, so every flop samples its
+input before any flop output changes. The combinational cells keep zero
+delay.
+
+The flow gives the table RAM macro ``fakeram7_64x256`` only as a blackbox
+module, so ``syn/gls/fakeram7_64x256.v`` provides a model. Its read data
+turn unknown after every cycle without a read, and a write with an unknown
+enable or address spoils the rows it may have hit, so the wrapper's
+read-hold register must not depend on the macro keeping its output. The
+model is used for the synthesized and the routed netlists alike, because the
+flow writes no netlist for the macro.
 
 Limits
 ------
 
-The run is zero-delay. The cell models' timing checks do not run (Icarus
-does not support their edge-sensitive paths with ``ifnone``), and no SDF is
-annotated, so the run checks function and reset behaviour, not timing. The
-TAP register access that the top-level ``reset_warm_short`` sends across the
-warm reset is left out. Only partition 1 runs, the other three stay in
-service and are checked for mission values. The testbench has no mission
-traffic behind the fences, no X sources, no 1:4 domain, no scan-enable
-pipeline and no ATE mode.
+Apart from the 10 ps at the flop outputs the run has no delay. The cell
+models' timing checks do not run (Icarus does not support their
+edge-sensitive paths with ``ifnone``), and no SDF is annotated, so the run
+checks function and reset behaviour, not timing. The TAP register access
+that the top-level ``reset_warm_short`` sends across the warm reset is left
+out. Only partition 1 runs, the other three stay in service and are checked
+for mission values. The testbench has no mission traffic behind the fences,
+no X sources, no 1:4 domain, no scan-enable pipeline and no ATE mode.
