@@ -8,6 +8,10 @@ task dispatch_reset_once(output bit handled);
     "reset_end_once_faults": begin
       reset_end_once('{ONCE_QUIESCE, ONCE_RESET, ONCE_RECOVER, ONCE_CRC, ONCE_CONFIG});
     end
+    "reset_end_once_cancels": begin
+      reset_end_once('{ONCE_CANCEL, ONCE_CANCEL_BEHIND, ONCE_REFUSAL, ONCE_STUCK_BEFORE,
+                     ONCE_STUCK_AFTER});
+    end
     "reset_warm_pulses": reset_warm_pulses();
     default: handled = 0;
   endcase
@@ -23,6 +27,11 @@ localparam int ONCE_RESET = 5;
 localparam int ONCE_RECOVER = 6;
 localparam int ONCE_CRC = 7;
 localparam int ONCE_CONFIG = 8;
+localparam int ONCE_CANCEL = 9;
+localparam int ONCE_CANCEL_BEHIND = 10;
+localparam int ONCE_REFUSAL = 11;
+localparam int ONCE_STUCK_BEFORE = 12;
+localparam int ONCE_STUCK_AFTER = 13;
 
 // What the safety manager sees of the run end across the reset
 localparam int OUTCOME_BEFORE = 0;
@@ -40,6 +49,7 @@ localparam int PORT_RESET_RISE = 0;
 localparam int PORT_QUIESCE_RISE = 1;
 localparam int PORT_RESET_FALL = 2;
 localparam int PORT_MID_SHIFT = 3;
+localparam int PORT_QUIESCE_FALL = 4;
 
 localparam int ONCE_PART = int'(GENERIC_PART);
 localparam int ONCE_QUIESCE_TIMEOUT = 40;
@@ -50,6 +60,8 @@ localparam int ONCE_QUIET_CYCLES = 40;
 localparam int ONCE_ZERO_RESET_OFFSET = 'h14;
 localparam int ONCE_BUDGET_VALUE = 200;
 localparam int ONCE_LONG_PULSE = 12;
+localparam int ONCE_REFUSED_COST = ONCE_BUDGET_VALUE + 1;
+localparam int ONCE_CANCEL_LEAD = 8;
 
 // Edges of the warm reset, numbered from the first that samples rst_n low:
 // the guard freezes after edge 3 and the internal reset asserts after edge
@@ -71,8 +83,15 @@ localparam int ONCE_SWEEP_AFTER = ONCE_ROUND_TRIP + 8;
 
 blh_top_run once_run;
 int unsigned once_result;
+int unsigned once_own_result;
 int unsigned once_interval;
 longint once_done_offset;
+
+// Ends of the reference run: cycles after the anchor, results, and whether
+// the scheduler sent them
+longint once_end_offsets[$];
+int unsigned once_end_results[$];
+bit once_end_scheduler[$];
 int unsigned once_trace[$];
 bit once_trace_port[$];
 int unsigned once_outcomes[4];
@@ -91,6 +110,11 @@ function string once_kind_name(int unsigned kind);
     ONCE_RECOVER: return "recovered";
     ONCE_CRC: return "CRC error";
     ONCE_CONFIG: return "configuration error";
+    ONCE_CANCEL: return "cancel before admission";
+    ONCE_CANCEL_BEHIND: return "cancel behind a failing run";
+    ONCE_REFUSAL: return "budget refusal";
+    ONCE_STUCK_BEFORE: return "ACK_STUCK before the request";
+    ONCE_STUCK_AFTER: return "ACK_STUCK after the release";
     default: return "unknown";
   endcase
 endfunction
@@ -108,9 +132,13 @@ endfunction
 task once_prepare(int unsigned kind);
   int unsigned p = ONCE_PART;
   case (kind)
-    ONCE_PASS, ONCE_RESET, ONCE_RECOVER: once_run = phase_run(p, 1, 1, 3);
+    ONCE_PASS, ONCE_RESET, ONCE_RECOVER, ONCE_STUCK_AFTER: once_run = phase_run(p, 1, 1, 3);
     ONCE_FAIL: begin
       once_run = phase_run(p, 1, 2, 3);
+      once_run.golden_flip[0] = 1'b1;
+    end
+    ONCE_CANCEL_BEHIND: begin
+      once_run = generic_run(p, 1, 2, 2, 4, 0);
       once_run.golden_flip[0] = 1'b1;
     end
     ONCE_ABORTED, ONCE_BUDGET: once_run = phase_run(p, 1, 6, 4);
@@ -122,32 +150,77 @@ task once_prepare(int unsigned kind);
   endcase
   once_run.compute();
   case (kind)
-    ONCE_PASS, ONCE_FAIL: once_result = once_run.model.outcome(once_run.expected_crc);
-    ONCE_ABORTED: once_result = MODEL_ABORTED;
-    ONCE_BUDGET: once_result = MODEL_BUDGET;
+    ONCE_PASS, ONCE_FAIL, ONCE_CANCEL_BEHIND:
+    once_result = once_run.model.outcome(once_run.expected_crc);
+    ONCE_ABORTED, ONCE_CANCEL: once_result = MODEL_ABORTED;
+    ONCE_BUDGET, ONCE_REFUSAL: once_result = MODEL_BUDGET;
     ONCE_QUIESCE: once_result = MODEL_QUIESCE_TIMEOUT;
     ONCE_RESET: once_result = MODEL_RESET_TIMEOUT;
     ONCE_RECOVER: once_result = MODEL_RECOVERED;
     ONCE_CRC: once_result = MODEL_CRC;
+    ONCE_STUCK_BEFORE, ONCE_STUCK_AFTER: once_result = MODEL_ACK_STUCK;
     default: once_result = once_run.model.outcome(once_run.expected_crc);
   endcase
   once_interval = (once_result == MODEL_FAIL) ? once_run.model.lowest_fail() : 0;
-  if (kind == ONCE_PASS)
-    blh_top_log::check("model result of the passing run", once_result, MODEL_PASS);
-  if (kind == ONCE_FAIL)
+
+  // A run in its release wait at the freeze keeps the result it had then,
+  // which for a release that sticks is the run's own
+  once_own_result = (kind == ONCE_STUCK_AFTER) ? once_run.model.outcome(once_run.expected_crc) :
+      once_result;
+  if (kind == ONCE_PASS || kind == ONCE_STUCK_AFTER)
+    blh_top_log::check("model result of the passing run", once_own_result, MODEL_PASS);
+  if (kind == ONCE_FAIL || kind == ONCE_CANCEL_BEHIND)
     blh_top_log::check("model result of the failing run", once_result, MODEL_FAIL);
   if (kind == ONCE_CONFIG)
     blh_top_log::check("model result of ratio code 3", once_result, MODEL_CONFIG);
+
+  // List the ends, the cancel behind the failing run after the run's own
+  once_end_results.delete();
+  once_end_results.push_back(once_result);
+  if (kind == ONCE_CANCEL_BEHIND) once_end_results.push_back(MODEL_ABORTED);
+  once_end_scheduler.delete();
+  foreach (once_end_results[i]) once_end_scheduler.push_back(once_from_scheduler(kind, i));
 endtask
 
 // Set the partition's handshakes. A fence that never answers gives the
-// quiesce timeout, and a reset that never answers the reset timeout.
+// quiesce timeout, and a reset that never answers the reset timeout. An
+// acknowledge that is high from the start gives ACK_STUCK before the
+// request, and one that never falls gives ACK_STUCK after the release.
 function void once_handshakes(int unsigned kind, bit reset_stuck);
   blh_tb_part_knobs_t knobs;
   set_handshakes(ONCE_PART, 2, 5, 2, 2, reset_stuck);
   knobs = env.part_vif.knobs[ONCE_PART];
   knobs.fence.never_rise = (kind == ONCE_QUIESCE);
+  knobs.fence.stuck_high = (kind == ONCE_STUCK_BEFORE);
+  knobs.fence.never_fall = (kind == ONCE_STUCK_AFTER);
   env.part_vif.knobs[ONCE_PART] = knobs;
+endfunction
+
+// Let a stuck acknowledge fall
+function void once_unstick();
+  blh_tb_part_knobs_t knobs = env.part_vif.knobs[ONCE_PART];
+  knobs.fence.stuck_high = 1'b0;
+  knobs.fence.never_fall = 1'b0;
+  env.part_vif.knobs[ONCE_PART] = knobs;
+endfunction
+
+// Scheduler ends never reach the partition: cancels, refusals and snapshot errors
+function bit once_from_scheduler(int unsigned kind, int unsigned index);
+  return kind inside {ONCE_CRC, ONCE_CONFIG, ONCE_CANCEL, ONCE_REFUSAL} ||
+      (kind == ONCE_CANCEL_BEHIND && index == 1);
+endfunction
+
+// A run that was admitted and did not pass owes a report, a request that
+// ended before admission does not
+function bit once_owes_report(int unsigned index, int unsigned result);
+  return result != MODEL_PASS &&
+      !(once_end_scheduler[index] && result inside {MODEL_ABORTED, MODEL_BUDGET});
+endfunction
+
+// Kinds whose anchor is a safety-manager input that the sweep may place
+// after rst_n has fallen
+function bit once_placed(int unsigned kind);
+  return kind inside {ONCE_CANCEL, ONCE_REFUSAL};
 endfunction
 
 // Program what a warm reset cleared. The interval table survives the reset,
@@ -158,7 +231,8 @@ task once_program(int unsigned kind, bit with_table);
   bit [31:0] crc = (kind == ONCE_CRC) ? ~once_run.expected_crc : once_run.expected_crc;
   env.apb.write(blh_top_regs::BUDGET, ONCE_BUDGET_VALUE);
   env.scoreboard.budget_write(ONCE_BUDGET_VALUE);
-  env.apb.write(blh_top_regs::part_cost(p), 32'h100 | env.scoreboard.cost[p]);
+  if (kind == ONCE_REFUSAL) ends_write_cost(p, ONCE_REFUSED_COST);
+  else env.apb.write(blh_top_regs::part_cost(p), 32'h100 | env.scoreboard.cost[p]);
   once_run.cfg.reg_offsets(offsets);
   foreach (offsets[i]) begin
     bit [31:0] word = once_run.cfg.reg_word(offsets[i]);
@@ -181,6 +255,7 @@ task once_wait_port(string what, int unsigned which, output longint at);
       PORT_RESET_RISE: hit = env.part_vif.reset_req[p];
       PORT_QUIESCE_RISE: hit = env.part_vif.quiesce_req[p];
       PORT_RESET_FALL: hit = !env.part_vif.reset_req[p];
+      PORT_QUIESCE_FALL: hit = !env.part_vif.quiesce_req[p];
       default: hit = in_phase(p, PHASE_SHIFT);
     endcase
     if (hit) begin
@@ -212,7 +287,36 @@ task once_fault();
   once_handshakes(ONCE_RECOVER, 0);
 endtask
 
-// Start the run and return the port event from which its end has a fixed distance
+// Wait for the falling edge in a reference cycle, so that every placed
+// input meets the same phase
+task once_align();
+  for (int unsigned waited = 0; waited < 8 && !env.part_vif.phase_ref; waited++) begin
+    env.wait_cycles(1);
+  end
+  if (!env.part_vif.phase_ref) blh_top_log::error("phase_ref never came");
+endtask
+
+// Leave a request pending for a cancel, passed over by UPDATE_MASK
+task once_setup(int unsigned kind);
+  if (kind != ONCE_CANCEL) return;
+  env.apb.write(blh_top_regs::UPDATE_MASK, 32'h1 << ONCE_PART);
+  env.sm.request(ONCE_PART);
+  env.wait_cycles(ONCE_CANCEL_LEAD);
+endtask
+
+// Raise the abort of a cancel, or the request of the other kinds, for the
+// cycle that ends at the next rising edge
+task once_input(int unsigned kind);
+  if (kind inside {ONCE_CANCEL, ONCE_CANCEL_BEHIND}) env.sm.vif.abort[ONCE_PART] = 1'b1;
+  else env.sm.vif.test_req[ONCE_PART] = 1'b1;
+  env.wait_cycles(1);
+  env.sm.vif.abort[ONCE_PART] = 1'b0;
+  env.sm.vif.test_req[ONCE_PART] = 1'b0;
+endtask
+
+// Start the run and return the port event from which its end has a fixed
+// distance. A placed input is the anchor itself, counted from the edge that
+// samples it.
 task once_start(int unsigned kind, output longint anchor);
   int unsigned p = ONCE_PART;
   longint unused;
@@ -221,6 +325,27 @@ task once_start(int unsigned kind, output longint anchor);
     ONCE_CRC, ONCE_CONFIG: begin
       env.sm.request(p);
       anchor = longint'(env.cycle());
+    end
+    ONCE_CANCEL, ONCE_REFUSAL, ONCE_STUCK_BEFORE: begin
+      once_setup(kind);
+      once_align();
+      once_input(kind);
+      anchor = longint'(env.cycle());
+    end
+    ONCE_CANCEL_BEHIND: begin
+      // Hold the run's report back, so the request behind it cannot be admitted
+      env.sm.ready_percent = 0;
+      env.arm(once_run, 0);
+      env.sm.request(p);
+      ends_wait_scan(p);
+      env.apb.write(blh_top_regs::CMD_START, 32'h1 << p);
+      once_wait_port("reset_req", PORT_RESET_RISE, anchor);
+    end
+    ONCE_STUCK_AFTER: begin
+      env.arm(once_run, 0);
+      env.sm.request(p);
+      once_wait_port("quiesce_req", PORT_QUIESCE_RISE, unused);
+      once_wait_port("quiesce_req fall", PORT_QUIESCE_FALL, anchor);
     end
     ONCE_RECOVER: begin
       // The recover's start waits for a reference cycle, so its end is timed
@@ -332,43 +457,73 @@ function void once_trace_state(ref bit clamped);
   once_trace_port.push_back(port_out_of_service(p));
 endfunction
 
-// Run without a reset and note the end's distance from the anchor and
+// Undo what a kind left at the partition and the scheduler
+task once_cleanup(int unsigned kind);
+  once_unstick();
+  env.sm.ready_percent = 100;
+  if (kind == ONCE_CANCEL) env.apb.write(blh_top_regs::UPDATE_MASK, 0);
+endtask
+
+// Run without a reset and note the ends' distances from the anchor and
 // whether the partition is out of service in each cycle
-task once_reference(int unsigned kind, output longint done_offset);
+task once_reference(int unsigned kind, output longint offsets[$]);
   int unsigned p = ONCE_PART;
+  int unsigned count = once_end_results.size();
   longint anchor;
-  longint done_at = -1;
   blh_top_done_t done;
   bit clamped;
   string what = {"reference ", once_kind_name(kind)};
+  offsets.delete();
   env.sm.dones.delete();
   env.sm.reports.delete();
   once_program(kind, 1);
   once_start(kind, anchor);
   once_trace.delete();
   once_trace_port.delete();
-  clamped = 0;
-  for (int unsigned waited = 0; waited < ONCE_TRACE_LIMIT && done_at < 0; waited++) begin
+
+  // A release that sticks is anchored after clamp has fallen
+  clamped = (kind == ONCE_STUCK_AFTER);
+  for (int unsigned waited = 0; waited < ONCE_TRACE_LIMIT && offsets.size() < count; waited++) begin
     once_trace_state(clamped);
-    if (env.sm.vif.done[p]) done_at = longint'(env.cycle());
-    else env.wait_cycles(1);
+    if (env.sm.vif.done[p]) begin
+      offsets.push_back(longint'(env.cycle()) - anchor);
+
+      // Abort in the cycle of the failing run's sm_done
+      if (kind == ONCE_CANCEL_BEHIND && offsets.size() == 1) begin
+        once_input(kind);
+        continue;
+      end
+    end
+    if (offsets.size() < count) env.wait_cycles(1);
   end
   repeat (ONCE_SWEEP_AFTER + 8) begin
     env.wait_cycles(1);
     once_trace_state(clamped);
   end
-  done_offset = done_at - anchor;
   begin
     string states = "";
     foreach (once_trace[i]) states = {states, $sformatf("%0d", once_trace[i])};
     blh_top_log::info({what, ": out of service (1) and release wait (2) ", states});
   end
-  if (!env.sm.take_done(p, done)) begin
-    blh_top_log::error({what, ": no sm_done"});
-  end else begin
-    blh_top_log::check({what, ": sm_result"}, done.result, once_result);
+
+  // Check the ends in their order, then their reports
+  for (int unsigned i = 0; i < count; i++) begin
+    if (!env.sm.take_done(p, done)) begin
+      blh_top_log::error($sformatf("%s: no sm_done for end %0d", what, i));
+    end else begin
+      blh_top_log::check($sformatf("%s: sm_result of end %0d", what, i), done.result,
+                         once_end_results[i]);
+    end
   end
-  if (once_result != MODEL_PASS) once_check_report(once_result, once_interval, what);
+  env.sm.ready_percent = 100;
+  for (int unsigned i = 0; i < count; i++) begin
+    int unsigned result = once_end_results[i];
+    if (once_owes_report(i, result)) begin
+      once_check_report(result, (result == MODEL_FAIL) ? once_interval : 0, what);
+    end
+  end
+  once_cleanup(kind);
+  if (kind == ONCE_CANCEL_BEHIND) drain_fail_log();
   once_recover_if_faulted(what);
   env.wait_released(p);
   once_quiet(what);
@@ -379,60 +534,129 @@ function longint once_edge_high(int unsigned width);
   return (width + 1 > ONCE_SHORT_EDGE) ? longint'(width + 1) : longint'(ONCE_SHORT_EDGE);
 endfunction
 
-// Outcome that the specification gives for a warm reset whose rst_n falls
-// fall_offset cycles after the anchor. Edge k ends the cycle of the end's
-// sm_done without the reset, and the first frozen cycle decides an end that
-// had not left the sequencer.
-function int unsigned once_expect(int unsigned kind, longint fall_offset, output bit out_of_service,
-                                  output bit faulted);
-  longint freeze = fall_offset + ONCE_FREEZE_EDGE;
-  longint edge_k = once_done_offset - fall_offset + 1;
-  int unsigned state = (freeze >= 0 && freeze < once_trace.size()) ? once_trace[freeze] : 0;
-  int unsigned outcome;
-  out_of_service = (freeze >= 0 && freeze < once_trace_port.size()) ? once_trace_port[freeze] : 0;
-  if (edge_k <= ONCE_RESET_EDGE) begin
-    outcome = OUTCOME_BEFORE;
-  end else if (kind == ONCE_CRC || kind == ONCE_CONFIG) begin
-    outcome = OUTCOME_DROPPED;
-  end else if (edge_k <= ONCE_END_LENGTH + 4) begin
-    outcome = OUTCOME_KEPT;
-  end else begin
-    case (state)
-      ONCE_OUT_OF_SERVICE: outcome = OUTCOME_RECOVERED;
-      ONCE_RELEASE_WAIT: outcome = OUTCOME_KEPT;
-      default: outcome = OUTCOME_DROPPED;
-    endcase
-  end
-
-  // A reset-done timeout that has left the sequencer leaves the partition faulted
-  faulted = (kind == ONCE_RESET) && outcome != OUTCOME_RECOVERED;
-  return outcome;
+// Edge that samples the input an end needs: the placed input, which is the
+// anchor, or the abort in the cycle of the failing run's sm_done
+function longint once_input_edge(int unsigned kind, longint fall_offset);
+  if (kind == ONCE_CANCEL_BEHIND) return once_end_offsets[0] - fall_offset + 1;
+  return -fall_offset;
 endfunction
 
+function bit once_needs_input(int unsigned kind, int unsigned index);
+  return once_placed(kind) || (kind == ONCE_CANCEL_BEHIND && index == 1);
+endfunction
+
+// Outcome that the specification gives for one end when rst_n falls
+// fall_offset cycles after the anchor. Edge k ends the cycle of the end's
+// sm_done without the reset. An input sampled from edge 1 on is lost, a
+// scheduler end after edge 5 is dropped, and the first frozen cycle decides
+// an end that had not left the sequencer.
+function int unsigned once_expect_end(int unsigned kind, int unsigned index, longint fall_offset,
+                                      output int unsigned result);
+  longint freeze = fall_offset + ONCE_FREEZE_EDGE;
+  longint edge_k = once_end_offsets[index] - fall_offset + 1;
+  int unsigned state = (freeze >= 0 && freeze < once_trace.size()) ? once_trace[freeze] : 0;
+  result = once_end_results[index];
+  if (once_needs_input(kind, index) && once_input_edge(kind, fall_offset) > 0)
+    return OUTCOME_DROPPED;
+  if (edge_k <= ONCE_RESET_EDGE) return OUTCOME_BEFORE;
+  if (once_end_scheduler[index]) return OUTCOME_DROPPED;
+  if (edge_k <= ONCE_END_LENGTH + 4) return OUTCOME_KEPT;
+  case (state)
+    ONCE_OUT_OF_SERVICE: begin
+      result = MODEL_RECOVERED;
+      return OUTCOME_RECOVERED;
+    end
+    ONCE_RELEASE_WAIT: begin
+      result = once_own_result;
+      return OUTCOME_KEPT;
+    end
+    default: return OUTCOME_DROPPED;
+  endcase
+endfunction
+
+bit once_input_done;
+
+// Raise a kind's input at the falling edge of a given cycle
+task once_input_at(int unsigned kind, longint at);
+  while (longint'(env.cycle()) < at) env.wait_cycles(1);
+  once_input(kind);
+  once_input_done = 1;
+endtask
+
 // Assert rst_n for width cycles with its fall placed by the sweep offset,
-// and check the one outcome that the specification gives
+// and check the one outcome that the specification gives for every end
 task once_point(int unsigned kind, int offset, int unsigned width);
   int unsigned p = ONCE_PART;
-  longint anchor;
+  int unsigned count = once_end_results.size();
   longint fall_offset = once_done_offset - ONCE_END_LENGTH + offset - ONCE_RESET_EDGE;
+  longint freeze = fall_offset + ONCE_FREEZE_EDGE;
+  longint edge_high = once_edge_high(width);
+  longint anchor;
   longint fall;
-  int unsigned outcome;
+  int unsigned outcomes[$];
+  int unsigned results[$];
+  int unsigned shown = 0;
+  int last = -1;
+  bit recovered = 0;
   bit out_of_service;
   bit faulted;
+  bit abort_sent;
   bit [31:0] word;
-  string kind_name = once_kind_name(kind);
+  string expected = "";
   string what = $sformatf(
-      "%s, rst_n of %0d cycles, internal reset %0d cycles after the end leaves the sequencer",
-      kind_name,
+      "%s, rst_n of %0d cycles, first sm_done due at edge %0d",
+      once_kind_name(
+          kind
+      ),
       width,
-      offset
+      once_done_offset - fall_offset + 1
   );
-  outcome = once_expect(kind, fall_offset, out_of_service, faulted);
-  blh_top_log::info($sformatf("%s: expect %s", what, once_outcome_name(outcome)));
+
+  // Work out every end's outcome
+  for (int unsigned i = 0; i < count; i++) begin
+    int unsigned result;
+    int unsigned outcome = once_expect_end(kind, i, fall_offset, result);
+    outcomes.push_back(outcome);
+    results.push_back(result);
+    once_outcomes[outcome]++;
+    if (outcome != OUTCOME_DROPPED) begin
+      shown++;
+      last = i;
+    end
+    if (outcome == OUTCOME_RECOVERED) recovered = 1;
+    if (i > 0) expected = {expected, ", then "};
+    expected = {expected, once_outcome_name(outcome)};
+    if (outcome != OUTCOME_DROPPED) expected = {expected, $sformatf(" with result %0d", result)};
+  end
+  out_of_service = (freeze >= 0 && freeze < once_trace_port.size()) ? once_trace_port[freeze] : 0;
+
+  // A reset-done timeout that has left the sequencer leaves the partition faulted
+  faulted = (kind == ONCE_RESET) && outcomes[0] != OUTCOME_RECOVERED;
+
+  // The abort behind the failing run is sent only where the reset drops it
+  // or it comes before the reset, because after the reset nothing is pending
+  abort_sent = (kind == ONCE_CANCEL_BEHIND) && once_input_edge(kind, fall_offset) <= edge_high + 2;
+  if (kind == ONCE_CANCEL_BEHIND && !abort_sent) expected = {expected, ", no abort sent"};
+  blh_top_log::info($sformatf("%s: expect %s", what, expected));
+
+  // Start the run, or place the input
   env.sm.dones.delete();
   env.sm.reports.delete();
   once_program(kind, 0);
-  once_start(kind, anchor);
+  once_input_done = 1;
+  if (once_placed(kind)) begin
+    longint lead = (fall_offset < 0) ? -fall_offset : 0;
+    once_handshakes(kind, 0);
+    once_setup(kind);
+    once_align();
+    anchor = longint'(env.cycle()) + 4 * (2 + lead / 4) + 1;
+    once_input_done = 0;
+    fork
+      once_input_at(kind, anchor - 1);
+    join_none
+  end else begin
+    once_start(kind, anchor);
+  end
   once_done_cycles.delete();
   once_done_results.delete();
   once_watch_on = 1;
@@ -443,6 +667,12 @@ task once_point(int unsigned kind, int offset, int unsigned width);
     blh_top_log::error($sformatf("%s: rst_n would fall before the anchor", what));
     once_watch_on = 0;
     return;
+  end
+  if (abort_sent) begin
+    once_input_done = 0;
+    fork
+      once_input_at(kind, anchor + once_end_offsets[0]);
+    join_none
   end
   while (longint'(env.cycle()) < anchor + fall_offset) env.wait_cycles(1);
 
@@ -458,19 +688,23 @@ task once_point(int unsigned kind, int offset, int unsigned width);
   env.wait_cycles(width);
   warm_release();
   wait (freeze_watch_done);
+  wait (once_input_done);
+  env.sm.ready_percent = 100;
 
-  // Take the ends
-  case (outcome)
-    OUTCOME_RECOVERED: check_recovery(p, ONCE_END_LIMIT);
-    OUTCOME_DROPPED:   env.wait_cycles(2 * ONCE_QUIET_CYCLES);
-    default: begin
-      repeat (ONCE_END_LIMIT) begin
-        if (once_done_cycles.size() != 0) break;
-        env.wait_cycles(1);
-      end
-      if (once_result != MODEL_PASS) once_check_report(once_result, once_interval, what);
+  // Take the ends and their reports
+  if (recovered) check_recovery(p, ONCE_END_LIMIT);
+  if (shown == 0) begin
+    env.wait_cycles(2 * ONCE_QUIET_CYCLES);
+  end else begin
+    repeat (ONCE_END_LIMIT) begin
+      if (once_done_cycles.size() >= shown) break;
+      env.wait_cycles(1);
     end
-  endcase
+    foreach (outcomes[i]) begin
+      if (outcomes[i] inside {OUTCOME_BEFORE, OUTCOME_KEPT} && once_owes_report(i, results[i]))
+        once_check_report(results[i], (results[i] == MODEL_FAIL) ? once_interval : 0, what);
+    end
+  end
   env.wait_cycles(ONCE_QUIET_CYCLES);
   once_watch_on = 0;
   env.wait_cycles(1);
@@ -481,66 +715,96 @@ task once_point(int unsigned kind, int offset, int unsigned width);
     if (!env.sm.take_done(p, done)) break;
   end
 
-  // Check the count, result and cycle of the ends
-  once_outcomes[outcome]++;
-  if (once_done_cycles.size() != ((outcome == OUTCOME_DROPPED) ? 0 : 1)) begin
+  // Check the count, order, results and cycles of the ends
+  if (once_done_cycles.size() != shown) begin
     blh_top_log::error(
         $sformatf(
-        "%s: %0d sm_done, expected %s", what, once_done_cycles.size(), once_outcome_name(outcome)));
-  end else if (outcome == OUTCOME_BEFORE) begin
-    blh_top_log::check({what, ": sm_result"}, once_done_results[0], once_result);
-    blh_top_log::check({what, ": sm_done cycle after the anchor"}, once_done_cycles[0] - anchor,
-                       once_done_offset);
-  end else if (outcome == OUTCOME_KEPT) begin
-    blh_top_log::check({what, ": sm_result of the kept end"}, once_done_results[0], once_result);
-    blh_top_log::check({what, ": kept sm_done, cycles after rst_n fell"},
-                       once_done_cycles[0] - fall, once_edge_high(width) + ONCE_KEPT_EDGE - 1);
+        "%s: %0d sm_done, expected %0d (%s)", what, once_done_cycles.size(), shown, expected));
+  end else begin
+    int unsigned seen = 0;
+    foreach (outcomes[i]) begin
+      string end_what;
+      if (outcomes[i] == OUTCOME_DROPPED) continue;
+      end_what = (count > 1) ? $sformatf("%s, end %0d", what, i) : what;
+      if (outcomes[i] == OUTCOME_BEFORE) begin
+        blh_top_log::check({end_what, ": sm_result"}, once_done_results[seen], results[i]);
+        blh_top_log::check({end_what, ": sm_done cycle after the anchor"},
+                           once_done_cycles[seen] - anchor, once_end_offsets[i]);
+      end else if (outcomes[i] == OUTCOME_KEPT) begin
+        blh_top_log::check({end_what, ": sm_result of the kept end"}, once_done_results[seen],
+                           results[i]);
+        blh_top_log::check({end_what, ": kept sm_done, cycles after rst_n fell"},
+                           once_done_cycles[seen] - fall, edge_high + ONCE_KEPT_EDGE - 1);
+      end else begin
+        blh_top_log::check({end_what, ": sm_result of the recovery"}, once_done_results[seen],
+                           results[i]);
+      end
+      seen++;
+    end
   end
 
-  // Check RESULT, which the reset clears and the kept end sets again
+  // Check RESULT, which the reset clears and a kept end sets again
   env.apb.read(blh_top_regs::window(p, blh_top_regs::RESULT), word);
-  case (outcome)
-    OUTCOME_KEPT: begin
-      blh_top_log::check({what, ": RESULT.result"}, word[3:0], once_result);
-      blh_top_log::check({what, ": RESULT.bitmap"}, word[31:16],
-                         (once_result == MODEL_FAIL) ? once_run.model.fail_bitmap : 0);
-    end
-    OUTCOME_RECOVERED: blh_top_log::check({what, ": RESULT.result"}, word[3:0], MODEL_RECOVERED);
-    default: blh_top_log::check({what, ": RESULT.result"}, word[3:0], MODEL_NONE);
-  endcase
+  if (last >= 0 && outcomes[last] == OUTCOME_KEPT) begin
+    blh_top_log::check({what, ": RESULT.result"}, word[3:0], results[last]);
+    blh_top_log::check({what, ": RESULT.bitmap"}, word[31:16],
+                       (results[last] == MODEL_FAIL) ? once_run.model.fail_bitmap : 0);
+  end else if (last >= 0 && outcomes[last] == OUTCOME_RECOVERED) begin
+    blh_top_log::check({what, ": RESULT.result"}, word[3:0], MODEL_RECOVERED);
+  end else begin
+    blh_top_log::check({what, ": RESULT.result"}, word[3:0], MODEL_NONE);
+  end
+  once_cleanup(kind);
   once_recover_if_faulted(what);
   env.wait_released(p);
   once_quiet(what);
 endtask
 
-// rst_n swept across the end of each kind of run, one cycle and long
+// rst_n swept across the ends of each kind, one cycle and long. A placed
+// input is swept from edge 6 of the reset, the last at which every pulse
+// loses it, and a cancel behind a run until it too shows before the reset.
 task reset_end_once(int unsigned kinds[$]);
-  longint repeated;
+  int unsigned cost;
+  longint repeated[$];
   watchdog_cycles = 4_000_000;
   env.apb.strict_waits = 0;
   env.sm.ready_percent = 100;
   program_globals(ONCE_BUDGET_VALUE);
+  cost = env.scoreboard.cost[ONCE_PART];
   foreach (kinds[i]) begin
     int unsigned kind = kinds[i];
+    int first;
+    int final_offset;
+    string ends = "";
     once_prepare(kind);
     once_outcomes = '{0, 0, 0, 0};
 
-    // Find the end twice without a reset
-    once_reference(kind, once_done_offset);
+    // Find the ends twice without a reset
+    once_reference(kind, once_end_offsets);
     once_reference(kind, repeated);
-    blh_top_log::check($sformatf(
-                       "%s: cycles from the anchor to sm_done, repeated", once_kind_name(kind)),
-                       repeated, once_done_offset);
-    blh_top_log::info(
-        $sformatf("%s: sm_done %0d cycles after the anchor", once_kind_name(kind), once_done_offset
-        ));
+    if (once_end_offsets.size() == 0) begin
+      blh_top_log::error($sformatf("%s: the reference run has no end", once_kind_name(kind)));
+      continue;
+    end
+    foreach (once_end_offsets[j]) begin
+      blh_top_log::check(
+          $sformatf("%s: cycles from the anchor to sm_done %0d, repeated", once_kind_name(kind), j),
+          (j < repeated.size()) ? repeated[j] : -1, once_end_offsets[j]);
+      if (j > 0) ends = {ends, " and "};
+      ends = {ends, $sformatf("%0d", once_end_offsets[j])};
+    end
+    once_done_offset = once_end_offsets[0];
+    blh_top_log::info($sformatf("%s: sm_done %s cycles after the anchor", once_kind_name(kind), ends
+                      ));
 
-    // Sweep the reset across the end
+    // Sweep the reset across the ends
+    first = once_placed(kind) ? int'(ONCE_END_LENGTH) - int'(once_done_offset) - 1 :
+        -int'(ONCE_ROUND_TRIP);
+    final_offset = int'(ONCE_SWEEP_AFTER) +
+        int'(once_end_offsets[once_end_offsets.size()-1] - once_done_offset);
     for (int unsigned pulse = 0; pulse < 2; pulse++) begin
       int unsigned width = (pulse == 0) ? 1 : ONCE_LONG_PULSE;
-      for (int offset = -int'(ONCE_ROUND_TRIP); offset <= int'(ONCE_SWEEP_AFTER); offset++) begin
-        once_point(kind, offset, width);
-      end
+      for (int offset = first; offset <= final_offset; offset++) once_point(kind, offset, width);
     end
     blh_top_log::info($sformatf(
                       "%s: %0d ends before the reset, %0d kept, %0d recovered, %0d dropped",
@@ -552,6 +816,7 @@ task reset_end_once(int unsigned kinds[$]);
                       once_outcomes[OUTCOME_RECOVERED],
                       once_outcomes[OUTCOME_DROPPED]
                       ));
+    if (kind == ONCE_REFUSAL) ends_write_cost(ONCE_PART, cost);
   end
   set_handshakes(ONCE_PART);
   env.apb.strict_waits = 1;
