@@ -611,11 +611,15 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   because the cancellation of the request behind the run may come first,
   and when a BUDGET end follows it, it accepts the run's report with either
   code.
-- The top-level run-end sweeps meet PASS, FAIL, ABORTED and BUDGET ends only
-  in the release wait, so their recovery and drop outcomes are shown by the
-  RESET_TIMEOUT and QUIESCE_TIMEOUT sweeps, `reset_warm_pulses` and the
-  slice sweep `reset_end_sweep`. Cancel and refusal ends of the scheduler and
-  ACK_STUCK ends are swept only in the slice and scheduler unit tests.
+- The top-level run-end sweeps meet PASS, FAIL, ABORTED and BUDGET ends of
+  the sequencer only in the release wait, so their recovery and drop
+  outcomes are shown by the RESET_TIMEOUT and QUIESCE_TIMEOUT sweeps,
+  `reset_warm_pulses` and the slice sweep `reset_end_sweep`.
+  `reset_end_once_cancels` sweeps the scheduler's cancels and budget
+  refusals and both ACK_STUCK ends. It places its requests and aborts no
+  later than edge 6 of a warm reset, so a request or abort taken just after
+  a short pulse is met only by `reset_warm_pulses` and
+  `reset_warm_sm_edges`, and its cancels come from `sm_abort` only.
 - The scheduler model merges states whose refusal or cancel windows differ
   only in age, keeping the youngest. Its cap of 8,192 states held with a
   peak of 3,216 on the large build's seed 5, measured on seeds 1 to 6 of
