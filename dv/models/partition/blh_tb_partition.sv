@@ -69,12 +69,11 @@ module blh_tb_partition
   int unsigned shell_errors;
   int unsigned load_errors;
   int unsigned len;
-  chain_t len_mask;
   logic scan_en_q;
   logic [SE_STAGES_MAX-1:0] se_pipe_q;
-  logic [NUM_CHAINS-1:0][MAX_LEN-1:0] load_q;
   logic [NUM_CHAINS-1:0][MAX_LEN-1:0] unload_q;
-  logic [NUM_CHAINS-1:0][MAX_LEN-1:0] pending_load_q;
+  logic [NUM_CHAINS-1:0][MAX_LEN-1:0] kept_load;
+  logic load_keep;
   logic [31:0] pending_window_q;
   logic pending_q;
   logic loaded_q;
@@ -89,9 +88,11 @@ module blh_tb_partition
 
   assign len = (KIND == KIND_SAMPLE) ? SAMPLE_CHAIN_LEN :
       ((knobs.chain_len == 0) ? 1 : int'(knobs.chain_len));
-  assign len_mask = (len >= MAX_LEN) ? '1 : (chain_t'(1) << len) - 1;
   assign in_service = !quiesced && !domain_reset;
   assign protocol_errors = fence_errors + reset_errors + window_errors + shell_errors + load_errors;
+
+  // Keep the loaded state once its window has captured
+  assign load_keep = cell_scan_en && !scan_en_q && loaded_q && window_seen_q;
 
   // Make neighbour traffic from a seeded LFSR
   always_ff @(posedge clk or negedge por_n) begin
@@ -180,6 +181,8 @@ module blh_tb_partition
         .bus_in          (fence_out),
         .knobs           (knobs),
         .load_check      (load_check),
+        .load_keep       (load_keep),
+        .kept_load       (kept_load),
         .capture_edge    (capture_edge),
         .window          (window),
         .mission_errors  (mission_errors),
@@ -204,6 +207,8 @@ module blh_tb_partition
     logic scan_seen_q;
     logic window_counted_q;
     logic [31:0] window_count_q;
+    chain_t len_mask;
+    logic [NUM_CHAINS-1:0][MAX_LEN-1:0] load_q;
 
     // Run the mission checker on the ungated domain 0 clock, so a lost edge shows
     always @(negedge clk) domain_enable <= domain_edge[0];
@@ -252,6 +257,26 @@ module blh_tb_partition
 
     assign mission_errors = int'(error_count);
     assign load_errors = 0;
+
+    assign len_mask = (len >= MAX_LEN) ? '1 : (chain_t'(1) << len) - 1;
+
+    // Follow the loads at the ports. The whole array is built in a local and
+    // written once, because the simulator mishandles element writes to arrays
+    // this wide.
+    always_ff @(posedge clk) begin
+      if (por_n && shift_pulse) begin
+        logic [NUM_CHAINS-1:0][MAX_LEN-1:0] next_load;
+        next_load = load_q;
+        for (int unsigned c = 0; c < NUM_CHAINS; c++) begin
+          next_load[c] = ((next_load[c] & len_mask) >> 1) | (chain_t'(scan_in[c]) << (len - 1));
+        end
+        load_q <= next_load;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (load_keep) kept_load <= load_q;
+    end
 
     // Count cycles in service with the clamp high
     always_ff @(posedge clk or negedge por_n) begin
@@ -321,19 +346,15 @@ module blh_tb_partition
                  $realtime, NAME, edge_strobe);
       end
 
-      // Follow each shift, loading and unloading. Whole arrays are built in
-      // locals and written once, because the simulator mishandles element
-      // writes to these wide arrays.
+      // Follow each shift and its unload. The whole array is built in a local
+      // and written once, because the simulator mishandles element writes to
+      // arrays this wide.
       if (shift_pulse) begin
-        logic [NUM_CHAINS-1:0][MAX_LEN-1:0] next_load;
         logic [NUM_CHAINS-1:0][MAX_LEN-1:0] next_unload;
-        next_load   = load_q;
         next_unload = unload_q;
         for (int unsigned c = 0; c < NUM_CHAINS; c++) begin
-          next_load[c] = ((next_load[c] & len_mask) >> 1) | (chain_t'(scan_in[c]) << (len - 1));
           if (unload_count_q < len) next_unload[c][unload_count_q] = scan_out[c];
         end
-        load_q <= next_load;
         unload_q <= next_unload;
         shift_count_q <= shift_count_q + 1;
         unload_count_q <= unload_count_q + 1;
@@ -361,7 +382,7 @@ module blh_tb_partition
         if (pending_q && unload_count_q >= len) begin
           dump_valid <= 1'b1;
           dump_window <= pending_window_q;
-          dump_loaded <= pending_load_q;
+          dump_loaded <= kept_load;
           dump_captured <= unload_q;
         end
         pending_q <= 1'b0;
@@ -371,11 +392,10 @@ module blh_tb_partition
         window_seen_q <= 1'b0;
       end
 
-      // Keep the loaded state once its window has captured
+      // Open a pending dump when a load follows its captured window
       if (cell_scan_en && !scan_en_q) begin
-        if (loaded_q && window_seen_q) begin
+        if (load_keep) begin
           pending_q <= 1'b1;
-          pending_load_q <= load_q;
           pending_window_q <= window_seen_number_q;
         end
         loaded_q <= 1'b0;
