@@ -10,7 +10,7 @@ export SDC_FILE = $(BLH_BLOCK_DIR)/constraints.sdc
 
 # Keep the block's power pins and wires on M5 and below, so the parent
 # grid reaches it from M6 and the parent routes over it on M6 and M7
-export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export PDN_TCL = $(BLH_BLOCK_DIR)/pdn.tcl
 export MAX_ROUTING_LAYER = M5
 
 # Floorplan. A column of a table RAM and a window RAM bank stands at each
