@@ -17,6 +17,8 @@ module blh_scheduler_chk
     input logic              [NUM_PARTITIONS-1:0][  COST_W-1:0] cost_q,
     input logic              [NUM_PARTITIONS-1:0]               admit_go,
     input logic              [NUM_PARTITIONS-1:0]               resume_go,
+    input logic              [NUM_PARTITIONS-1:0]               hold_go,
+    input logic                                                 release_issue,
     input logic              [NUM_PARTITIONS-1:0]               start_q,
     input logic              [NUM_PARTITIONS-1:0]               hold_stop_release,
     input logic              [NUM_PARTITIONS-1:0]               stopped,
@@ -180,6 +182,10 @@ module blh_scheduler_chk
   no_resume_in_decrease :
   assert property (resume_go != '0 |-> !decrease_pending && (budget >= enforced_q));
 
+  // The running sums take one commit, hold or release per cycle
+  sum_updates_exclusive :
+  assert property ($onehot0({(admit_go | resume_go) != '0, hold_go != '0, release_issue}));
+
   // One admission or resume at a time, only to idle partitions
   single_commit :
   assert property ($onehot0(admit_go | resume_go));
@@ -263,6 +269,8 @@ bind blh_scheduler blh_scheduler_chk scheduler_chk (
     .cost_q            (cost_q),
     .admit_go          (admit_go),
     .resume_go         (resume_go),
+    .hold_go           (hold_go),
+    .release_issue     (release_issue),
     .start_q           (start_q),
     .hold_stop_release (hold_stop_release),
     .stopped           (slice_stopped),

@@ -58,6 +58,7 @@ module blh_sched_admit
   blh_snap_status_e snap_status_q;
   logic snap_abort_now;
   logic snap_good;
+  logic [P-1:0] budget_end_due;
   logic snap_budget_end;
 
   logic [P-1:0] admit_eligible;
@@ -95,8 +96,13 @@ module blh_sched_admit
 
   // A run held before its start still starts, and its slice reports stopped
   // before the cost is released. One that must end for budget ends here.
-  assign snap_budget_end = held_q[snap_part_q] &&
-      ((BUDGET_W'(cost_q[snap_part_q]) > cfg_budget) || hold_expired_q[snap_part_q]);
+  always_comb begin
+    for (int unsigned p = 0; p < P; p++) begin
+      budget_end_due[p] = held_q[p] && ((BUDGET_W'(cost_q[p]) > cfg_budget) || hold_expired_q[p]);
+    end
+  end
+
+  assign snap_budget_end = (budget_end_due & snap_onehot) != '0;
 
   assign snap_start = (snap_state_q == SNAP_FINISH) && snap_good && !snap_budget_end;
 

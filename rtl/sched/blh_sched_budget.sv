@@ -19,7 +19,7 @@ module blh_sched_budget
     input  logic [NUM_PARTITIONS-1:0][ CLASS_W-1:0] run_class_q,
     input  logic [NUM_PARTITIONS-1:0]               abort_now,
     input  logic [NUM_PARTITIONS-1:0]               run_end,
-    input  logic [NUM_PARTITIONS-1:0]               snap_end_go,
+    input  logic                                    snap_fail,
     input  logic                                    commit,
     input  logic                                    pick_is_resume,
     input  logic                                    pick_counted,
@@ -57,11 +57,22 @@ module blh_sched_budget
   logic [1:0] commit_history_q;
   logic [1:0] release_history_q;
   logic hold_blocked;
+  logic hold_ready;
   logic hold_issue;
   logic [COST_W-1:0] hold_cost;
 
   logic [COST_W-1:0] release_cost;
   logic release_unheld;
+
+  logic commit_counts;
+  logic [BUDGET_W-1:0] counted_sum_added;
+  logic [BUDGET_W-1:0] counted_sum_released;
+  logic [BUDGET_W-1:0] unheld_sum_added;
+  logic [BUDGET_W-1:0] unheld_sum_removed;
+  logic [BUDGET_W-1:0] counted_sum_next;
+  logic [BUDGET_W-1:0] unheld_sum_next;
+  logic [COST_W-1:0] unheld_remove_cost;
+  logic unheld_remove;
 
   logic [P-1:0][HOLD_COUNT_W-1:0] hold_count_q;
 
@@ -141,12 +152,14 @@ module blh_sched_budget
 
   // The hold pick is two cycles old, so it may miss a run admitted or resumed
   // since. Wait those cycles out, and wait while an ended run's cost is still
-  // in the unheld sum.
-  assign hold_blocked = commit || (commit_history_q != '0) || (run_end != '0) ||
-      (snap_end_go != '0) || release_issue || ((counted_q & ~admitted_q) != '0);
+  // in the unheld sum. A snapshot end and a commit block the hold last,
+  // because they settle late.
+  assign hold_blocked = (commit_history_q != '0) || (run_end != '0) || release_issue ||
+      ((counted_q & ~admitted_q) != '0);
 
-  assign hold_issue = hold_pick_valid_q && ((hold_pick_q & hold_eligible & ~abort_now) != '0) &&
-      (unheld_sum_q > cfg_budget) && !hold_blocked;
+  assign hold_ready = hold_pick_valid_q && ((hold_pick_q & hold_eligible & ~abort_now) != '0) &&
+      (unheld_sum_q > cfg_budget) && !hold_blocked && !snap_fail;
+  assign hold_issue = hold_ready && !commit;
   assign hold_go = hold_issue ? hold_pick_q : '0;
 
   always_comb begin
@@ -193,18 +206,37 @@ module blh_sched_budget
     end
   end
 
+  // Form every next sum ahead of the commit and hold decisions, which settle
+  // late and only select one. A release blocks both a commit and a hold, and
+  // a commit blocks a hold, so no two of them meet in one cycle.
+  assign commit_counts = commit && !(pick_is_resume && pick_counted);
+  assign unheld_remove = hold_ready || (release_issue && release_unheld);
+  assign unheld_remove_cost = release_issue ? release_cost : hold_cost;
+
+  assign counted_sum_added = counted_sum_q + BUDGET_W'(pick_cost);
+  assign counted_sum_released = counted_sum_q - BUDGET_W'(release_cost);
+  assign unheld_sum_added = unheld_sum_q + BUDGET_W'(pick_cost);
+  assign unheld_sum_removed = unheld_sum_q - BUDGET_W'(unheld_remove_cost);
+
+  // Select the next sums by AND-OR rather than by muxes. Synthesis shares the
+  // adders behind a mux, which would put the late select in front of them.
+  always_comb begin
+    counted_sum_next = ({BUDGET_W{commit_counts}} & counted_sum_added) |
+        ({BUDGET_W{!commit_counts && release_issue}} & counted_sum_released) |
+        ({BUDGET_W{!commit_counts && !release_issue}} & counted_sum_q);
+    unheld_sum_next = ({BUDGET_W{commit}} & unheld_sum_added) |
+        ({BUDGET_W{!commit && unheld_remove}} & unheld_sum_removed) |
+        ({BUDGET_W{!commit && !unheld_remove}} & unheld_sum_q);
+  end
+
   // Keep both running sums
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       counted_sum_q <= '0;
       unheld_sum_q  <= '0;
     end else begin
-      counted_sum_q <= counted_sum_q +
-          ((commit && !(pick_is_resume && pick_counted)) ? BUDGET_W'(pick_cost) : '0) -
-          (release_issue ? BUDGET_W'(release_cost) : '0);
-      unheld_sum_q <= unheld_sum_q + (commit ? BUDGET_W'(pick_cost) : '0) -
-          ((release_issue && release_unheld) ? BUDGET_W'(release_cost) :
-           hold_issue ? BUDGET_W'(hold_cost) : '0);
+      counted_sum_q <= counted_sum_next;
+      unheld_sum_q  <= unheld_sum_next;
     end
   end
 

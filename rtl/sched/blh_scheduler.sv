@@ -258,7 +258,7 @@ module blh_scheduler
       .run_class_q    (run_class_q),
       .abort_now      (abort_now),
       .run_end        (run_end),
-      .snap_end_go    (snap_end_go),
+      .snap_fail      (snap_fail),
       .commit         (commit),
       .pick_is_resume (pick_is_resume),
       .pick_counted   (pick_counted),
