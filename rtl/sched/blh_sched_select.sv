@@ -21,7 +21,10 @@ module blh_sched_select #(
   logic [N-1:0] top_mask;
   logic [N-1:0] top_mask_q;
   logic [N-1:0] above_last_q;
+  logic [N-1:0] above_last;
   logic [N-1:0] above_pick;
+  logic [N-1:0] above_pick_q;
+  logic advance_q;
   logic [N-1:0] eligible;
   logic [N-1:0] masked;
   logic [N-1:0] first_masked;
@@ -68,7 +71,7 @@ module blh_sched_select #(
   // Round-robin among equals that fit, starting above the last one taken.
   // When none fits the pick still names one, which then blocks lower keys.
   assign eligible = ((top_mask_q & candidate_fit) != '0) ? (top_mask_q & candidate_fit) : top_mask_q;
-  assign masked = eligible & above_last_q;
+  assign masked = eligible & above_last;
 
   always_comb begin
     first_masked = '0;
@@ -97,19 +100,32 @@ module blh_sched_select #(
     end
   end
 
-  // Move the pointer past the pick that was taken
+  // Move the pointer past the pick that was taken. The advance settles late
+  // in its cycle, so it and the mask above the pick go straight into flops,
+  // and the pointer takes them one cycle later through a bypass.
   always_comb begin
-    above_pick = '0;
-    for (int unsigned index = 1; index < N; index++) begin
-      above_pick[index] = above_pick[index-1] | pick_q[index-1];
+    for (int unsigned index = 0; index < N; index++) begin
+      above_pick[index] = (pick_q & ((N'(1) << index) - N'(1))) != '0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      advance_q <= 1'b0;
+      above_pick_q <= '0;
+    end else begin
+      advance_q <= advance;
+      above_pick_q <= above_pick;
+    end
+  end
+
+  assign above_last = advance_q ? above_pick_q : above_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       above_last_q <= '0;
-    end else if (advance) begin
-      above_last_q <= above_pick;
+    end else if (advance_q) begin
+      above_last_q <= above_pick_q;
     end
   end
 

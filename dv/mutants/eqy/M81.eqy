@@ -21,6 +21,7 @@ flatten
 
 [match *]
 gold-nomatch *above_last_q
+gold-nomatch *above_last
 gold-nomatch *masked
 gold-nomatch *first_masked
 gold-nomatch *first_any
