@@ -119,23 +119,22 @@ checks. At the end `.ci/run` prints the processor time of all targets in
 minutes and the wall time. Every target ends with a line `N passed, N failed`.
 
 A whole `.ci/run` of this release, on a fresh clone with an empty HOME
-and eight cores that two layouts and other simulations were also using,
-passed with 192 checks and took 50 minutes 53 seconds of wall time and
-227.6 minutes of processor time:
+and eight cores that a synthesis of the large build was also using, passed
+with 192 checks and took 25 minutes 24 seconds of wall time and 179.3
+minutes of processor time:
 
 | Target | Wall time | Processor time |
 |---|---|---|
-| `lint` | 521 s | 0.4 min |
-| `elab` | 1,285 s | 2.6 min |
-| `formal` | 563 s | 17.9 min |
-| `mutants` | 1,531 s | 108.1 min |
-| `test` | 2,990 s | 97.6 min |
-| `coverage` | 36 s | 0.5 min |
+| `lint` | 343 s | 0.4 min |
+| `elab` | 870 s | 2.1 min |
+| `formal` | 465 s | 14.4 min |
+| `mutants` | 1,224 s | 91.2 min |
+| `test` | 1,472 s | 70.4 min |
+| `coverage` | 29 s | 0.5 min |
 
-In that run the scheduler unit test was built at `-O0`, which cost about
-seven more minutes than its `-O1` build now does. The unit testbenches build
-at `-O0` (`SIM_OPT`), the slice and top level at `-O1`, and every build goes
-through ccache, so the Verilator runtime compiles once per flag set.
+The unit testbenches build at `-O0` (`SIM_OPT`), the slice, the scheduler
+unit test and the top level at `-O1`, and every build goes through ccache,
+so the Verilator runtime compiles once per flag set.
 
 | Target | What it runs |
 |---|---|
@@ -249,17 +248,17 @@ toggles come from a testbench monitor (`doc/coverage.rst`). Every exclusion
 is a line with its reason in `dv/coverage/exclusions.txt`.
 
 The figures below are from the `.ci/run` of this release (`make coverage`,
-51 checks passed, 0 failed), with the data of both builds merged.
+52 checks passed, 0 failed), with the data of both builds merged.
 
 | Figure | Target | Result |
 |---|---|---|
-| Line coverage per RTL unit | 95% | 100% in every unit except `blh_regfile` 90/91, `blh_sched_budget` 41/42, `blh_clk_ctrl` 173/174, `blh_part_seq` 170/171 and `blh_pat_seq` 162/163 |
+| Line coverage per RTL unit | 95% | 100% in every unit except `blh_regfile` 86/87, `blh_sched_budget` 44/45, `blh_clk_ctrl` 173/174, `blh_part_seq` 170/171 and `blh_pat_seq` 162/163 |
 | FSM states | 100% | 100% in all ten FSMs |
 | FSM arcs | printed | 116 of 124. Unhit are four arcs from the snapshot engine's states back to idle, two of the TAP bridge and two of the scheduler's admission |
-| Expression coverage (unit and slice runs) | printed | lowest `blh_regfile` 64.6%, `blh_fabric_ate` 76.2% and `blh_rr_arb` 85.0%, the rest 88.5% or more |
+| Expression coverage (unit and slice runs) | printed | lowest `blh_regfile` 75.2%, `blh_fabric_ate` 76.2% and `blh_rr_arb` 85.0%, the rest 88.5% or more |
 | Top-level port bits toggling both ways | every bit | 17,578 of 17,578 (large), 1,478 of 1,478 (small) |
 | Functional cover points | every bin | 103 of 103 |
-| Exclusions | each with a reason | 6, of which 5 apply. The one at `blh_clk_ctrl.sv` line 326 matched nothing after that file changed |
+| Exclusions | each with a reason | 5, each of which applies |
 
 ## Physical design
 
@@ -321,6 +320,14 @@ must declare no local parameter in its body, because the synthesis frontend
 hands a blackboxed module's local parameters to its instances, and the
 macro's cell accepts none.
 
+In the large `blh_access` the four RAM macros stand in two columns at the
+sides of the core (`syn/large/blh_access/macros.tcl`), a table RAM below a
+window RAM bank in each, with the pins of every macro turned to the standard
+cells between the columns. The block pins are kept off the die edges behind
+and below the columns, which only M5 crosses. The block's power grid adds a
+macro grid that joins the macros' M4 power pins to its M5 stripes
+(`syn/large/blh_access/pdn.tcl`).
+
 | Target | What it runs |
 |---|---|
 | `make pnr-slice-small`, `make pnr-slice-large` | The slice block of one build |
@@ -329,123 +336,77 @@ macro's cell accepts none.
 | `make pnr-report` | `scripts/pnr_report.py` over the routed blocks: cells, area, utilization, hold buffers inserted in CTS, setup and hold slack per corner and clock, DRC, unrouted nets and power, and the flop-to-port check of the large central blocks |
 | `make synth-central-large` | The flow's synthesis of each large central block, then `scripts/pnr_report.py --synth`: cells against the 50,000 limit and the flop-to-port check |
 | `make timing-central-large-<unit>` | OpenSTA on one synthesized large central block at the WC and BC corners, with the block's own SDC and ideal clocks, as `make timing` times a whole build |
-| `make gls-small` | `bist_e2e` and `reset_warm_short` on the routed small netlist in Icarus |
+| `make synth-top-small` | The flow's synthesis of the small top around the slice macro of `make pnr-slice-small` |
 | `make gls-small` | `bist_e2e` and `reset_warm_short` on the routed small netlist in Icarus, from X (`doc/gate_level.rst`) |
 | `make gls-synth-small`, `make gls-rtl-small` | The same gate-level testbench on the synthesized small netlist in Icarus, and on the RTL in Verilator |
 
 Set `FLOW_HOME` to the flow's `flow` folder. Results go to `build/pnr/`.
 
-The small slice was laid out from this release's slice RTL and meets every
-target after detailed routing, with no router DRC violation and no unrouted
-net. Hold repair in clock tree synthesis inserted 2,209 buffers, nearly all
-on the ports, where the 40 ps margin asks for more than a flop's
-clock-to-output. Detailed routing left 5,590 violations after its first pass
-and none after its fourth. The run took 2 hours 47 minutes on three threads
-while other jobs shared the machine.
+### Layout results
 
-| Small slice, routed (`make pnr-slice-small`, `make pnr-report`) | WC | BC |
-|---|---|---|
-| `clk` setup WNS / TNS | +148.0 ps / 0 | +656.2 ps / 0 |
-| `clk` hold WNS / TNS | +59.8 ps / 0 | +32.2 ps / 0 |
-| Power | 6.25 mW | 10.00 mW |
+Every figure below was measured by `make pnr-report` on the named layout,
+after detailed routing, with parasitics extracted from the route. Slack is
+in ps, so a positive figure is met, and TNS is the sum of the negative
+slacks. The small slice and `blh_access` are from this release's RTL, and
+`blh_scheduler` from the RTL before the scheduler's last timing change,
+which keeps every cycle at its ports and was proved cycle-equivalent to the
+RTL before it with eqy.
 
-The block has 26,082 cells in 3,569 um2 (44.9% utilization).
+| Figure | Small slice | Large `blh_scheduler` | Large `blh_access` |
+|---|---|---|---|
+| Target | `make pnr-slice-small` | `make pnr-central-large-scheduler` | `make pnr-central-large-access` |
+| Cells (macros) | 26,082 (0) | 18,230 (0) | 26,674 (4) |
+| Cell area, utilization | 3,569 um2, 44.9% | 2,318 um2, 46.1% | 9,627 um2, 30.5% |
+| `clk` setup WNS / TNS, WC | +148.0 / 0 | +34.4 / 0 | +119.8 / 0 |
+| `clk` setup WNS / TNS, BC | +656.2 / 0 | +819.9 / 0 | +764.9 / 0 |
+| `clk` hold WNS / TNS, WC | +59.8 / 0 | +53.4 / 0 | +34.8 / 0 |
+| `clk` hold WNS / TNS, BC | +32.2 / 0 | +34.6 / 0 | +32.2 / 0 |
+| `tck` setup WNS / TNS, WC and BC | no `tck` | no `tck` | +1161.4 / 0, +1440.1 / 0 |
+| `tck` hold WNS / TNS, WC and BC | no `tck` | no `tck` | +85.5 / 0, +38.5 / 0 |
+| Router DRC violations | 0 | 0 | 0 |
+| Unrouted nets | 0 | 0 | 0 |
+| Power, WC and BC | 6.25 mW, 10.00 mW | 2.89 mW, 4.60 mW | 20.1 mW, 28.9 mW |
+| Hold buffers inserted in CTS | 2,209 | 771 | 3,972 |
+| Ports between blocks flop-to-port | | every one | every one |
 
-The small top was laid out from the RTL of commit `4cbaa35`, before the
-shadow window RAM and the later Access, scheduler and slice changes of this
-release, with the port budget and floorplan above. The machine ran at a
-load of 20 to 34 on its 8 cores during that run, and it did not reach
-detailed routing in the time available. Its figures below were measured by
-the layout summary (`syn/final_report.tcl`) on the database of the last
-finished stage, with parasitics estimated from placement, so they are not
-sign-off figures. The large slice figures come from the RTL before the unit
-port registers, the APB freeze change and the kept run end, with the
-insertion-based port budget.
+Hold repair puts most of its buffers on the block ports, where the 40 ps
+margin asks for more than a flop's clock-to-output. The scheduler's
+budget-sum path, which missed in the whole large build's synthesis before
+the scheduler's last timing change, is closed in its layout by the flow's
+resizing and buffering.
 
-The small top (`make pnr-small`) now passes clock tree synthesis, where both
-earlier runs failed detailed placement (DPL-0036) after hold repair. Because
-the slice had not finished, the top's synthesis, floorplan and global
-placement read an abstract of the slice taken after its pin placement, which
-has the final size, pins and obstructions, and the top's stages from
-resizing onward read an abstract taken after the slice's global routing. The
-top read the slice as a port list, because the slice of that RTL declared a
-local parameter. The second abstract gives the slice's clock tree path as
-211 to 270 ps at WC and 135 to 185 ps at BC, and clock tree synthesis
-balanced the top's tree against it: after global routing the clock reaches
-slice 0's clock pin at 289 ps and a fabric flop beside it at 547 ps at WC.
-Hold repair then found no endpoint below 0 ps (the worst was +9.8 ps) and
-inserted 1,833 buffers at the 1,471 endpoints below the 40 ps margin. It
-found no setup violation. Global routing ended with no overflow (12.6% of
-the routing resources used). With global-route parasitics, repair again
-found no setup violation and 351 endpoints below the hold margin (the worst
-at +24.5 ps), and inserted 372 more hold buffers.
+The `blh_access` layout above does not pass. Its four RAM macros were left
+off the block's power grid, and the flow's power-grid check after routing
+failed (PSM-0069). Its figures come from the flow's final report run again
+without that check. The macro grid that joins them was added after that
+run and checked on the floorplan only, where every macro now has its M4 to
+M5 vias. The block's first layout, with the macros placed by
+the flow, failed global routing where a window bank's pins faced the back
+of a table RAM 4 um away. `blh_diag`, `blh_fabric` and the large slice have
+not been laid out from this release's RTL.
 
-| Small top after global routing (`make pnr-small`) | WC | BC |
-|---|---|---|
-| `clk` setup WNS / TNS | +168.0 ps / 0 | +706.4 ps / 0 |
-| `clk` hold WNS / TNS | +40.2 ps / 0 | +39.9 ps / 0 |
-| `tck` setup WNS / TNS | +1142.3 ps / 0 | +1416.3 ps / 0 |
-| `tck` hold WNS / TNS | +88.6 ps / 0 | +41.2 ps / 0 |
-| Power | 25.4 mW | 40.5 mW |
-
-The top then has 50,531 cells including the 6 macros (four slices and the
-two table RAMs of Access), in 43,526 um2 with the macros (67.5% of the
-core). The setup miss of the earlier run at a TAP bridge request flop came
-from `por_n`, which reaches the bridge's request flops on `tck` through the
-pass-through of the reset synchronizers (an ideal-clock timing of the small
-Access block shows it as the longest path into those flops). Its release
-reaches the TCK flops only through the `clk` reset synchronizer, so
-`syn/ports.tcl` now leaves `por_n` into the `tck` flops untimed, with that
-reason. Detailed routing of the top was not started, because it could not
-have finished in time. The routed small build
-therefore still does not exist, and the gate-level run on it
-(`make gls-small`) has not been done.
-
-The large slice was routed on its third run. The first two were stopped by
-the machine's out-of-memory killer in detailed routing (at 8.4 GB and
-11.6 GB) while other jobs shared the 24 GB, and the third resumed from the
-second's global route. It misses hold at BC by 2.7 ps.
-
-| Large slice (`make pnr-slice-large`, `make pnr-report`) | WC | BC |
-|---|---|---|
-| `clk` setup WNS / TNS | +202.3 ps / 0 | +562.3 ps / 0 |
-| `clk` hold WNS / TNS | +81.9 ps / 0 | -2.7 ps / -6.5 ps |
-| Power | 8.35 mW | 13.30 mW |
-
-The block has 40,315 cells in 5,264 um2 (47.2% utilization), no router DRC
-violation and no unrouted net.
-
-The large `blh_scheduler` was laid out from this release's RTL and meets
-every target after detailed routing, with no router DRC violation and no
-unrouted net and every port between blocks flop-to-port. Its budget-sum
-path, which misses by 197.7 ps in the whole build's synthesis, is closed by
-the flow's resizing and buffering with 34.4 ps to spare at WC. Hold repair
-in clock tree synthesis inserted 771 buffers.
-
-| Large `blh_scheduler`, routed (`make pnr-central-large-scheduler`, `make pnr-report`) | WC | BC |
-|---|---|---|
-| `clk` setup WNS / TNS | +34.4 ps / 0 | +819.9 ps / 0 |
-| `clk` hold WNS / TNS | +53.4 ps / 0 | +34.6 ps / 0 |
-| Power | 2.89 mW | 4.60 mW |
-
-The block has 18,230 cells in 2,318 um2 (46.1% utilization). The first
-layout of the large `blh_access` (`make pnr-central-large-access`) failed in
-global routing with congestion (GRT-0116) after 70 minutes, with its four
-RAM macros, 40% core utilization and routing up to M5. `blh_diag` and
-`blh_fabric` have not been laid out.
+The small top (`make pnr-small`) was laid out around the routed small slice
+from this release's RTL before the scheduler's last timing change, with the
+floorplan and port budget above. It passed clock tree synthesis with no
+setup violation, and hold repair inserted 1,566 buffers at the 1,413
+endpoints below the 40 ps margin. Global routing ended with no overflow
+(13.1% of the routing resources used), and repair with its parasitics
+found no setup violation and inserted 18 more hold buffers. Detailed
+routing had reached 12.5 GB in its first pass when it was stopped, because
+the machine could not hold it beside the other jobs. So the routed small
+build does not exist, and `make gls-small` has not been run on it.
 
 | Large block (`make synth-central-large`) | Cells after synthesis | Port bits between blocks that are not flop-to-port |
 |---|---|---|
-| `blh_slice` | 25,598 | not checked |
+| `blh_slice` | 30,303 | not checked |
 | `blh_access` | 18,269 | 0 |
 | `blh_fabric` | 40,540 | 0 |
 | `blh_diag` | 20,695 | 0 |
-| `blh_scheduler` | 14,033 | 0 |
+| `blh_scheduler` | 13,967 | 0 |
 
-The slice figure is from the RTL before the boundary flops. The four
-central blocks are from this release, each synthesized alone with the
-flow's `synth` step on its `syn/large/<block>/config.mk` and checked with
-`scripts/pnr_report.py --synth`. `por_n` counts as a reset in that check,
+Every block is from this release's RTL, synthesized alone with the flow's
+`synth` step on its `syn/large/<block>/config.mk`, and the central blocks
+are checked with `scripts/pnr_report.py --synth`. `por_n` counts as a reset in that check,
 so it must reach only clear and preset pins, as Diag's kept fault reports
 need.
 `blh_access` holds its partition windows in two 256 x 32 fakeram macros,
@@ -490,51 +451,51 @@ The gate-level testbench replays `bist_e2e` and `reset_warm_short` from X in
 Icarus with the ASAP7 cell models, checks the scan-in streams, results and
 fail-log signatures against the reference model, and requires every control
 output to be known from `por_n` release onward (`doc/gate_level.rst`). It
-runs zero-delay, without SDF.
+runs without SDF, with a 10 ps delay on every flop output, so that a flop
+whose clock passes more buffers than its driver's cannot take the driver's
+new value at the same edge. The netlists below are from this release's RTL
+before the scheduler's last timing change.
 
 | Netlist | `bist_e2e` | `reset_warm_short` | Measured by |
 |---|---|---|---|
 | RTL, Verilator, bound checkers on | pass, seeds 1 to 4 | pass, seeds 1 to 4 | `make gls-rtl-small SEED=<n>` |
-| Synthesized small build, 135,388 cells | pass in 304 s, control outputs known in all 1,821 cycles | pass in 198 s, known in all 1,319 cycles | `make synth-small`, `make gls-synth-small` |
-| Small top after synthesis (40,499 cells) with the routed slice macro at every slice position, both from the RTL before the unit port registers, with the testbench of that RTL | pass in 338 s, known in all 1,798 cycles | pass in 239 s, known in all 1,300 cycles | `make gls-small` with `GLS_NETLISTS` set to the top's `1_2_yosys.v` and the slice's `6_final.v` |
-| Routed small build | not run, the small top's layout did not complete | not run | `make gls-small` |
+| Synthesized small build, 139,906 cells | pass in 317 s, control outputs known in all 1,827 cycles | pass in 253 s, known in all 1,321 cycles | `make synth-small`, `make gls-synth-small` |
+| Small top after synthesis (46,745 cells with its 4 slice and 2 RAM macros), with the routed slice at every slice position | pass in 365 s, known in all 1,827 cycles | pass in 256 s, known in all 1,321 cycles | `make pnr-slice-small`, `make synth-top-small`, `make gls-small` with `GLS_NETLISTS` set to the top's `1_2_yosys.v` and the slice's `6_final.v` |
+| Small top after clock tree synthesis, with the routed slice | pass in 380 s, known in all 1,827 cycles | pass in 259 s, known in all 1,321 cycles | `make gls-small` with `GLS_NETLISTS` set to a netlist written from the top's `4_cts.odb` and the slice's `6_final.v` |
+| Routed small build | not run, the small top is not routed | not run | `make gls-small` |
 
-On the RTL before the unit port registers, the control-port changes of the
-tested partition in the synthesized netlist matched the RTL run cycle for
-cycle in both tests (`+TRACE`). That comparison was not repeated.
+With `+TRACE`, the control-port changes of the tested partition in the
+synthesized small build, the small top after synthesis and the small top
+after clock tree synthesis matched the RTL run cycle for cycle in both tests.
 
 ## Known issues
 
-- The small top has not been routed (`make pnr-small`). Its first two runs
-  failed detailed placement in CTS after hold repair had put 7,005 and then
-  738 buffers on the input ports and slice pins, with the clock insertion in
-  the SDC guessed at 250 ps and then 700 ps. The third run, on the RTL of
-  commit `4cbaa35`,
-  with the slices at fixed positions and the port budget taken from the
-  clock's arrival at a block flop, passes CTS with no setup or hold
-  violation at either corner (1,833 hold buffers, all for the 40 ps margin),
-  and global routing with no overflow (372 more hold buffers). Detailed
-  routing was not started, because it could not have finished in time on
-  the loaded machine. Its
-  placement read early abstracts of the slice (after the slice's pin
-  placement, and after its global routing from resizing onward), not the
-  routed slice's abstract. The routed small build therefore does not exist,
-  and the gate-level run on it (`make gls-small`) has not been done.
-- The large slice misses hold at BC by 2.7 ps (TNS -6.5 ps) after detailed
-  routing and meets every other target (`make pnr-slice-large`). It needed
-  three runs, because the first two were stopped by the out-of-memory killer
-  while other jobs shared the machine.
-- The large slice layout was made from the RTL before the unit port
-  registers, the APB freeze change and the kept run end, with the
-  insertion-based port budget. Versions of the RTL a few changes before this
-  release were synthesized (`make synth-small`, `make synth-central-large`)
-  and simulated at gate level after synthesis.
-- Of the large central blocks only `blh_scheduler` has been laid out, and it
-  meets every target (`make pnr-central-large-scheduler`). The first layout
-  of `blh_access` failed in global routing with congestion around its four
-  RAM macros, and `blh_diag` and `blh_fabric` have not been laid out. Every
-  large central block is under the 50,000-cell limit and flop-to-port after
-  synthesis. Of them only `blh_access` has been timed after synthesis.
+- The small top has not been routed (`make pnr-small`). Its runs before the
+  slices had fixed positions failed detailed placement in CTS after hold
+  repair. The run on the RTL of commit `4cbaa35` passed CTS and global
+  routing but had no time for detailed routing. The run on this release's
+  RTL (before the scheduler's last timing change) passed CTS with no setup
+  violation and global routing with no overflow (figures under Physical
+  design), and its detailed routing was stopped in the first pass at
+  12.5 GB, because the machine could not hold it beside the other jobs. It
+  needs the machine to itself. The gate-level run on the routed small build
+  (`make gls-small`) has therefore not been done.
+- The large slice has not been laid out from this release's RTL. Its layout
+  from the RTL before the unit port registers, the APB freeze change and
+  the kept run end missed hold at BC by 2.7 ps (TNS -6.5 ps) after
+  detailed routing and met every other target (`make pnr-slice-large`).
+- The large `blh_access` layout on this release's RTL (`make
+  pnr-central-large-access`) routed with no DRC violation and met every
+  timing target, but its RAM macros were left off the block's power grid,
+  and the flow's power-grid check failed (PSM-0069). The grid fix has been
+  checked on the floorplan only. Its first layout failed global routing
+  with congestion, with the macros placed by the flow.
+- `blh_diag` and `blh_fabric` have not been laid out. A layout of
+  `blh_diag` passed global routing and was stopped early in detailed
+  routing, for the same memory reason as the small top. `blh_fabric`
+  needs about 12 GB in detailed routing. Every large central block is under
+  the 50,000-cell limit and flop-to-port after synthesis. Of them
+  `blh_access` and `blh_scheduler` have been timed after synthesis.
 - The large build misses setup at WC by 197.7 ps after synthesis
   (`make synth-large`, `make timing TIMING_BUILDS=large`, ideal clocks), on
   25 endpoints of the scheduler's budget sums. The commit decision waits on
@@ -547,14 +508,14 @@ cycle in both tests (`+TRACE`). That comparison was not repeated.
   of 16.8 million cycles, runs in the small build only. It takes about 20
   minutes with coverage in the large build, which the test command cannot
   afford, and the limit's timer has the same width in both builds.
-- `.ci/run` misses its budget of 30 minutes of wall time and 160 minutes of
-  processor time on eight cores. Its last whole run took 227.6 processor
-  minutes and 50 minutes 53 seconds of wall time on a machine shared with
-  two layouts (figures under Running), against 266 minutes and 40 minutes
-  for the release before. `make mutants` (108 minutes) is now the largest
-  part: 98 rows, each of which verilates its testbench again and recompiles
-  the files that its fault changes, and about twenty unmutated builds. On a
-  two-core machine the run would take close to two hours.
+- `.ci/run` misses its processor-time budget of 160 minutes on eight cores.
+  Its last whole run took 179.3 processor minutes and 25 minutes 24
+  seconds of wall time (figures under Running), against 227.6 minutes and
+  50 minutes 53 seconds for the run before on a more loaded machine.
+  `make mutants` (91 minutes) is the largest part: 98 rows, each of which
+  verilates its testbench again and recompiles the files that its fault
+  changes, and about twenty unmutated builds. On a two-core machine the run
+  would take about 90 minutes.
 - Mutant rows M27 and M84 are waived. M27 is a reset value of 1 on the PRPG's
   stage-1 step flag, which acts only while both registers it joins hold 0.
   M84 resets the slice's run registers to all ones. No test at the top can
