@@ -198,8 +198,8 @@ of its covers. The formal build has two partitions of 32 chains of 4 flops
 
 ### Mutants
 
-`dv/mutants/mutants.tsv` has 94 rows, 61 in control logic and 33 in data
-paths: Access 23, common blocks 11, Diag 5, fabric 10, packages 2,
+`dv/mutants/mutants.tsv` has 98 rows, 64 in control logic and 34 in data
+paths: Access 27, common blocks 11, Diag 5, fabric 10, packages 2,
 scheduler 13, slice 28 and top level 2.
 The lines were drawn per RTL file with `shuf` and a fixed random source,
 each fault taken from a fixed list of operators.
@@ -225,10 +225,10 @@ so a row compiles only the files that its fault changes. Unmutated runs that
 share a build run one after another, so that only the first compiles it, and
 rows and proofs start longest first.
 
-| Verdict (`make mutants` of the previous release, 8 jobs) | Rows |
+| Verdict (`make mutants` in the `.ci/run` of this release) | Rows |
 |---|---|
-| Killed | 81 |
-| Proved equivalent with eqy (M22, M29, M37, M40, M48, M56, M65, M81, M108, M110) or sby (M78) | 11 |
+| Killed | 84 |
+| Proved equivalent with eqy (M22, M29, M37, M40, M48, M56, M65, M81, M108, M110, M114) or sby (M78) | 12 |
 | Survived, waived (M27, M84) | 2 |
 | Build errors | 0 |
 
