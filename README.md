@@ -347,27 +347,27 @@ Set `FLOW_HOME` to the flow's `flow` folder. Results go to `build/pnr/`.
 Every figure below was measured by `make pnr-report` on the named layout,
 after detailed routing, with parasitics extracted from the route. Slack is
 in ps, so a positive figure is met, and TNS is the sum of the negative
-slacks. The small slice and `blh_access` are from this release's RTL, and
-`blh_scheduler` from the RTL before the scheduler's last timing change,
-which keeps every cycle at its ports and was proved cycle-equivalent to the
-RTL before it with eqy.
+slacks. The small slice, `blh_diag` and `blh_access` are from this
+release's RTL, and `blh_scheduler` from the RTL before the scheduler's last
+timing change, which keeps every cycle at its ports and was proved
+cycle-equivalent to the RTL before it with eqy.
 
-| Figure | Small slice | Large `blh_scheduler` | Large `blh_access` |
-|---|---|---|---|
-| Target | `make pnr-slice-small` | `make pnr-central-large-scheduler` | `make pnr-central-large-access` |
-| Cells (macros) | 26,082 (0) | 18,230 (0) | 26,674 (4) |
-| Cell area, utilization | 3,569 um2, 44.9% | 2,318 um2, 46.1% | 9,627 um2, 30.5% |
-| `clk` setup WNS / TNS, WC | +148.0 / 0 | +34.4 / 0 | +119.8 / 0 |
-| `clk` setup WNS / TNS, BC | +656.2 / 0 | +819.9 / 0 | +764.9 / 0 |
-| `clk` hold WNS / TNS, WC | +59.8 / 0 | +53.4 / 0 | +34.8 / 0 |
-| `clk` hold WNS / TNS, BC | +32.2 / 0 | +34.6 / 0 | +32.2 / 0 |
-| `tck` setup WNS / TNS, WC and BC | no `tck` | no `tck` | +1161.4 / 0, +1440.1 / 0 |
-| `tck` hold WNS / TNS, WC and BC | no `tck` | no `tck` | +85.5 / 0, +38.5 / 0 |
-| Router DRC violations | 0 | 0 | 0 |
-| Unrouted nets | 0 | 0 | 0 |
-| Power, WC and BC | 6.25 mW, 10.00 mW | 2.89 mW, 4.60 mW | 20.1 mW, 28.9 mW |
-| Hold buffers inserted in CTS | 2,209 | 771 | 3,972 |
-| Ports between blocks flop-to-port | | every one | every one |
+| Figure | Small slice | Large `blh_scheduler` | Large `blh_access` | Large `blh_diag` |
+|---|---|---|---|---|
+| Target | `make pnr-slice-small` | `make pnr-central-large-scheduler` | `make pnr-central-large-access` | `make pnr-central-large-diag` |
+| Cells (macros) | 26,082 (0) | 18,230 (0) | 26,674 (4) | 25,046 (0) |
+| Cell area, utilization | 3,569 um2, 44.9% | 2,318 um2, 46.1% | 9,627 um2, 30.5% | 3,347 um2, 45.3% |
+| `clk` setup WNS / TNS, WC | +148.0 / 0 | +34.4 / 0 | +119.8 / 0 | +574.9 / 0 |
+| `clk` setup WNS / TNS, BC | +656.2 / 0 | +819.9 / 0 | +764.9 / 0 | +815.8 / 0 |
+| `clk` hold WNS / TNS, WC | +59.8 / 0 | +53.4 / 0 | +34.8 / 0 | +59.6 / 0 |
+| `clk` hold WNS / TNS, BC | +32.2 / 0 | +34.6 / 0 | +32.2 / 0 | +29.3 / 0 |
+| `tck` setup WNS / TNS, WC and BC | no `tck` | no `tck` | +1161.4 / 0, +1440.1 / 0 | no `tck` |
+| `tck` hold WNS / TNS, WC and BC | no `tck` | no `tck` | +85.5 / 0, +38.5 / 0 | no `tck` |
+| Router DRC violations | 0 | 0 | 0 | 0 |
+| Unrouted nets | 0 | 0 | 0 | 0 |
+| Power, WC and BC | 6.25 mW, 10.00 mW | 2.89 mW, 4.60 mW | 20.1 mW, 28.9 mW | 10.7 mW, 17.3 mW |
+| Hold buffers inserted in CTS | 2,209 | 771 | 3,972 | 2,018 |
+| Ports between blocks flop-to-port | | every one | every one | every one |
 
 Hold repair puts most of its buffers on the block ports, where the 40 ps
 margin asks for more than a flop's clock-to-output. The scheduler's
@@ -382,8 +382,8 @@ without that check. The macro grid that joins them was added after that
 run and checked on the floorplan only, where every macro now has its M4 to
 M5 vias. The block's first layout, with the macros placed by
 the flow, failed global routing where a window bank's pins faced the back
-of a table RAM 4 um away. `blh_diag`, `blh_fabric` and the large slice have
-not been laid out from this release's RTL.
+of a table RAM 4 um away. `blh_fabric` and the large slice have not been
+laid out from this release's RTL.
 
 The small top (`make pnr-small`) was laid out around the routed small slice
 from this release's RTL before the scheduler's last timing change, with the
@@ -413,24 +413,25 @@ need.
 beside the two table RAM macros.
 
 Synthesized netlists are timed with ideal clocks and no wire load, so their
-hold figures are weak before the clock tree is built. The small build was
-timed on this release (`make synth-small`, `make timing TIMING_BUILDS=small`),
-and the large build on this release's RTL before the central por_n
-synchronizer, which changes only reset paths that are not timed
-(`make synth-large`, `make timing TIMING_BUILDS=large`). `blh_access` of the large build was synthesized alone and
-timed with its block SDC (`make synth-central-large`,
+hold figures are weak before the clock tree is built. Both builds were
+synthesized and timed from this release's RTL (`make synth-small`,
+`make synth-large`, `make timing`). `blh_access` of the large build was
+synthesized alone and timed with its block SDC (`make synth-central-large`,
 `make timing-central-large-access`).
 
 | Netlist | Cells | Worst setup, WC | Worst hold, WC | Worst setup, BC | Worst hold, BC |
 |---|---|---|---|---|---|
-| Small build | 138,794 | +78.4 ps | +6.1 ps | +901.2 ps | +13.5 ps |
-| Large build | 638,123 | -197.7 ps | +6.1 ps | +776.5 ps | +13.5 ps |
+| Small build | @@SMALLCELLS | @@SMALLWC | @@SMALLHWC | @@SMALLBC | @@SMALLHBC |
+| Large build | 638,238 | +102.0 ps | +6.1 ps | +875.4 ps | +13.5 ps |
 | Large `blh_access` | 18,269 | +503.6 ps | +6.1 ps | +835.7 ps | +13.5 ps |
 
-The worst setup path of the small build is the TAP's bundled data from the
-`tck` request register to the window flops, against its one-period maximum
-delay. The worst `clk` path is the scheduler's running sum (+172.9 ps). In
-the large `blh_access` the worst paths are the TAP's bundled data and the APB
+The worst setup path of both builds is the TAP's bundled data from the
+`tck` request register to the window RAM's written bits, against its
+one-period maximum delay. The worst `clk` path of the large build is the
+scheduler's admission select into its level mask (+197.3 ps at WC). The
+scheduler's budget sums, which missed by 197.7 ps before, are formed ahead
+of the late commit and hold decisions, which only pick one of them. In the
+large `blh_access` the worst paths are the TAP's bundled data and the APB
 decode into the window RAM's written bits (+503.6 and +510.4 ps). The window
 RAM's read-modify-write, from the macro output through the merge to the
 macro's write data, has +1025 ps at WC, and the snapshot's first stage
@@ -438,14 +439,7 @@ behind the macro output has +1118 ps. The worst hold at both corners is a
 port against its minimum delay. The active table RAM's write data leaves the
 snapshot's copy flops through a gate with the write, because a flop driving
 the macro directly missed its 50 ps hold time by 1.6 ps at BC. Those pins
-now have +13.8 ps at BC in the small build and +16.5 ps in `blh_access`.
-
-The large build misses setup at WC on 25 endpoints, all in the scheduler's
-budget unit: from the configuration pipe's output through the compare of
-the counted sum with the budget, the commit decision in the admission unit
-and the cost selection into the running sums (`unheld_sum_q`,
-`counted_sum_q`) and the hold pick, at -197.7 ps at worst.
-The small build has the same path with four costs at +172.9 ps.
+have +16.5 ps at BC in `blh_access`.
 
 The gate-level testbench replays `bist_e2e` and `reset_warm_short` from X in
 Icarus with the ASAP7 cell models, checks the scan-in streams, results and
@@ -490,20 +484,9 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
   and the flow's power-grid check failed (PSM-0069). The grid fix has been
   checked on the floorplan only. Its first layout failed global routing
   with congestion, with the macros placed by the flow.
-- `blh_diag` and `blh_fabric` have not been laid out. A layout of
-  `blh_diag` passed global routing and was stopped early in detailed
-  routing, for the same memory reason as the small top. `blh_fabric`
-  needs about 12 GB in detailed routing. Every large central block is under
-  the 50,000-cell limit and flop-to-port after synthesis. Of them
-  `blh_access` and `blh_scheduler` have been timed after synthesis.
-- The large build misses setup at WC by 197.7 ps after synthesis
-  (`make synth-large`, `make timing TIMING_BUILDS=large`, ideal clocks), on
-  25 endpoints of the scheduler's budget sums. The commit decision waits on
-  a same-cycle compare of the counted sum with the configured budget, and
-  the sums add the committed cost in that cycle. Cutting the path with a
-  register moves the commit decision by a cycle against the budget
-  invariant and its proof, and has not been done. Hold and the BC corner
-  pass, and the scheduler block's own layout repairs the path (below).
+- `blh_fabric` has not been laid out. It needs about 12 GB in detailed
+  routing, so it must run alone. Every large central block is under the
+  50,000-cell limit and flop-to-port after synthesis.
 - The slice test `rerun_limit_full`, which waits out the largest rerun limit
   of 16.8 million cycles, runs in the small build only. It takes about 20
   minutes with coverage in the large build, which the test command cannot
