@@ -421,14 +421,17 @@ synthesized alone and timed with its block SDC (`make synth-central-large`,
 
 | Netlist | Cells | Worst setup, WC | Worst hold, WC | Worst setup, BC | Worst hold, BC |
 |---|---|---|---|---|---|
-| Small build | @@SMALLCELLS | @@SMALLWC | @@SMALLHWC | @@SMALLBC | @@SMALLHBC |
+| Small build | 139,917 | +130.8 ps | +6.1 ps | +901.2 ps | +13.5 ps |
 | Large build | 638,238 | +102.0 ps | +6.1 ps | +875.4 ps | +13.5 ps |
 | Large `blh_access` | 18,269 | +503.6 ps | +6.1 ps | +835.7 ps | +13.5 ps |
 
 The worst setup path of both builds is the TAP's bundled data from the
-`tck` request register to the window RAM's written bits, against its
-one-period maximum delay. The worst `clk` path of the large build is the
-scheduler's admission select into its level mask (+197.3 ps at WC). The
+`tck` request register into the window RAM (its flop array in the small
+build, its written bits in the large), against its one-period maximum
+delay. The worst `clk` path is the slice's rerun timer into the
+sequencer's wait counter in the small build (+294.1 ps at WC), and the
+scheduler's admission select into its level mask in the large build
+(+197.3 ps). The
 scheduler's budget sums, which missed by 197.7 ps before, are formed ahead
 of the late commit and hold decisions, which only pick one of them. In the
 large `blh_access` the worst paths are the TAP's bundled data and the APB
