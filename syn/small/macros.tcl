@@ -9,13 +9,7 @@ set edge_gap 10.0
 set channel_width 30.0
 set band_height 70.0
 
-set block [ord::get_db_block]
-set dbu [$block getDbUnitsPerMicron]
-set core [$block getCoreArea]
-set core_left [expr {double([$core xMin]) / $dbu}]
-set core_bottom [expr {double([$core yMin]) / $dbu}]
-set core_right [expr {double([$core xMax]) / $dbu}]
-set core_top [expr {double([$core yMax]) / $dbu}]
+source $::env(BLH_SYN_DIR)/macro_place.tcl
 
 # Find the slices by their partition index, and the table RAMs of Access
 set slices {}
@@ -38,9 +32,7 @@ if {[dict size $rams] != 2} {
 if {[dict size $slices] != 4} {
   error "macros: expected 4 slice macros, found [dict size $slices]"
 }
-set master [[dict get $slices 0] getMaster]
-set width [expr {double([$master getWidth]) / $dbu}]
-set height [expr {double([$master getHeight]) / $dbu}]
+lassign [blh_size [dict get $slices 0]] width height
 
 # Check that the core holds both rows and columns with their gaps
 if {$core_right - $core_left < 2 * ($edge_gap + $width) + $channel_width ||
@@ -58,16 +50,6 @@ set corners [dict create \
   1 [list $right_x $bottom_y MY] \
   2 [list $left_x $top_y MX] \
   3 [list $right_x $top_y R180]]
-proc blh_place {inst x y orientation} {
-  set dbu [[ord::get_db_block] getDbUnitsPerMicron]
-  place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orientation
-  $inst setPlacementStatus FIRM
-  set box [$inst getBBox]
-  puts [format "macros: %s at (%.2f %.2f) to (%.2f %.2f), %s" [$inst getName] \
-          [expr {double([$box xMin]) / $dbu}] [expr {double([$box yMin]) / $dbu}] \
-          [expr {double([$box xMax]) / $dbu}] [expr {double([$box yMax]) / $dbu}] \
-          [$inst getOrient]]
-}
 
 foreach partition [lsort -integer [dict keys $slices]] {
   blh_place [dict get $slices $partition] {*}[dict get $corners $partition]
@@ -75,9 +57,7 @@ foreach partition [lsort -integer [dict keys $slices]] {
 
 # Place the RAMs at the two ends of the band with their pins, on the left
 # edge as built, turned to the band
-set ram_master [[dict get $rams shadow] getMaster]
-set ram_width [expr {double([$ram_master getWidth]) / $dbu}]
-set ram_height [expr {double([$ram_master getHeight]) / $dbu}]
+lassign [blh_size [dict get $rams shadow]] ram_width ram_height
 set ram_y [expr {($bottom_y + $height + $top_y - $ram_height) / 2.0}]
 blh_place [dict get $rams shadow] $left_x $ram_y MY
 blh_place [dict get $rams active] [expr {$core_right - $edge_gap - $ram_width}] $ram_y R0

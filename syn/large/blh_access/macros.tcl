@@ -8,13 +8,7 @@
 set edge_gap 2.0
 set column_gap 6.0
 
-set block [ord::get_db_block]
-set dbu [$block getDbUnitsPerMicron]
-set core [$block getCoreArea]
-set core_left [expr {double([$core xMin]) / $dbu}]
-set core_bottom [expr {double([$core yMin]) / $dbu}]
-set core_right [expr {double([$core xMax]) / $dbu}]
-set core_top [expr {double([$core yMax]) / $dbu}]
+source $::env(BLH_SYN_DIR)/macro_place.tcl
 
 # Find the table RAMs and the window RAM banks
 set rams {}
@@ -35,24 +29,6 @@ foreach key {shadow active window0 window1} {
   if {![dict exists $rams $key]} {
     error "macros: $key RAM not found, found [dict keys $rams]"
   }
-}
-
-proc blh_size {inst} {
-  set dbu [[ord::get_db_block] getDbUnitsPerMicron]
-  set master [$inst getMaster]
-  return [list [expr {double([$master getWidth]) / $dbu}] \
-            [expr {double([$master getHeight]) / $dbu}]]
-}
-
-proc blh_place {inst x y orientation} {
-  set dbu [[ord::get_db_block] getDbUnitsPerMicron]
-  place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orientation
-  $inst setPlacementStatus FIRM
-  set box [$inst getBBox]
-  puts [format "macros: %s at (%.2f %.2f) to (%.2f %.2f), %s" [$inst getName] \
-          [expr {double([$box xMin]) / $dbu}] [expr {double([$box yMin]) / $dbu}] \
-          [expr {double([$box xMax]) / $dbu}] [expr {double([$box yMax]) / $dbu}] \
-          [$inst getOrient]]
 }
 
 # Check that each column fits the core height
