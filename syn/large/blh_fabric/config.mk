@@ -14,5 +14,8 @@ export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 export MAX_ROUTING_LAYER = M5
 
 # Floorplan
-export CORE_UTILIZATION = 40
+# Size the die for the pins rather than the cells. The fabric has 8,356
+# pins, which need a perimeter of about 800 um at the default pin spacing.
+export DIE_AREA = 0 0 220 220
+export CORE_AREA = 1 1 219 219
 export PLACE_DENSITY = 0.60
