@@ -5,8 +5,6 @@
 
   logic [TIMEOUT_W-1:0] quiesce_timeout;
   logic [TIMEOUT_W-1:0] reset_timeout;
-  logic reset_req_q;
-  logic reset_done_q;
   logic [COUNT_W-1:0] stop_count_q;
 
   // Hold the timeouts small and steady. Registers left without a reset
@@ -23,19 +21,8 @@
     assume (glb_cfg.reset_timeout == reset_timeout);
   end
 
-  // Let the partition answer reset_req as a four-phase handshake: reset_done
-  // rises only after reset_req was seen high and falls only after it was
-  // seen low
-  always_ff @(posedge clk) begin
-    reset_req_q  <= part_reset_req;
-    reset_done_q <= part_reset_done;
-  end
-
-  always_comb begin
-    if (!init_q && part_reset_done != reset_done_q) begin
-      assume (part_reset_done == reset_req_q);
-    end
-  end
+  `include "blh_formal_power_held.svh"
+  `include "blh_formal_reset_handshake.svh"
 
   // Count the cycles since the abort reached the engine. The abort_slice
   // proof asserts the engine idle after ENGINE_STOP of them, and abort_bound

@@ -29,18 +29,7 @@ module blh_formal_slice
 
   logic fabric_slice_phase_ref;
 
-  // Warm reset sequence as in the top level
-  blh_reset_ctrl #(
-      .FREEZE_LEAD (RESET_FREEZE_LEAD),
-      .FREEZE_TRAIL(RESET_FREEZE_TRAIL)
-  ) reset_ctrl (
-      .clk         (clk),
-      .por_n       (por_n),
-      .rst_n       (rst_n),
-      .guard_freeze(guard_freeze),
-      .core_rst_n  (core_rst_n),
-      .core_por_n  ()
-  );
+  `include "blh_formal_warm_reset.svh"
 
   // Carry the phase reference through the fabric's control stages. The
   // other fabric outputs stay free inputs, which covers every value their

@@ -10,19 +10,9 @@
   logic part_clamp;
   logic part_reset_req;
   logic part_quiesce_req;
-  logic init_q = 1'b1;
   logic [PART_W-1:0] part_index;
 
-  // Start from a power-on reset
-  always_ff @(posedge clk) begin
-    init_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (init_q) begin
-      assume (!por_n);
-    end
-  end
+  `include "blh_formal_power_on.svh"
 
   // Tie the slice to one partition index, any of them. A register without a
   // reset value starts anywhere, so it is a free constant.

@@ -29,4 +29,9 @@ rtl/slice/blh_part_guard.sv
 rtl/slice/blh_part_seq.sv
 dv/formal/blh_formal_phase_ref.svh
 dv/formal/blh_formal_abort_rules.svh
+dv/formal/blh_formal_power_on.svh
+dv/formal/blh_formal_power_held.svh
+dv/formal/blh_formal_reset_handshake.svh
+dv/formal/blh_formal_seq_states.svh
+dv/formal/blh_formal_warm_reset.svh
 dv/formal/abort_bound/blh_formal_abort_bound.sv

@@ -23,16 +23,7 @@ module blh_formal_abort_bound
   localparam int unsigned ABORT_BOUND = 64 - 3 - FABRIC_ROUND_TRIP;
   localparam int unsigned COUNT_W = 8;
 
-  // Sequencer state codes as numbered in blh_part_seq
-  localparam logic [3:0] SEQ_QUIESCE_LOW = 4'd2;
-  localparam logic [3:0] SEQ_QUIESCE = 4'd3;
-  localparam logic [3:0] SEQ_CLAMP = 4'd4;
-  localparam logic [3:0] SEQ_SCAN_ENTRY = 4'd5;
-  localparam logic [3:0] SEQ_TEST = 4'd6;
-  localparam logic [3:0] SEQ_EXIT = 4'd7;
-  localparam logic [3:0] SEQ_RESET_RAISE = 4'd8;
-  localparam logic [3:0] SEQ_RESET_HIGH = 4'd9;
-  localparam logic [3:0] SEQ_RECOVERY = 4'd14;
+  `include "blh_formal_seq_states.svh"
 
   logic core_rst_n;
   logic guard_freeze;
@@ -50,7 +41,6 @@ module blh_formal_abort_bound
   blh_part_ctrl_t scan_seq_ctrl;
   logic seq_scan_start;
   logic seq_scan_abort;
-  logic init_q = 1'b1;
   logic part_reset_req;
   logic [3:0] seq_state;
   logic abort_window;
@@ -62,30 +52,11 @@ module blh_formal_abort_bound
   logic thaw;
   logic thaw_count_q;
 
-  // Start from a power-on reset
-  always_ff @(posedge clk) begin
-    init_q <= 1'b0;
-  end
-
-  always_comb begin
-    assume (por_n == !init_q);
-  end
-
+  `include "blh_formal_power_on.svh"
   `include "blh_formal_phase_ref.svh"
   `include "blh_formal_abort_rules.svh"
 
-  // Warm reset sequence as in the top level
-  blh_reset_ctrl #(
-      .FREEZE_LEAD (RESET_FREEZE_LEAD),
-      .FREEZE_TRAIL(RESET_FREEZE_TRAIL)
-  ) reset_ctrl (
-      .clk         (clk),
-      .por_n       (por_n),
-      .rst_n       (rst_n),
-      .guard_freeze(guard_freeze),
-      .core_rst_n  (core_rst_n),
-      .core_por_n  ()
-  );
+  `include "blh_formal_warm_reset.svh"
 
   // Synchronize the resets and register the freeze as the slice does
   blh_reset_sync por_sync (

@@ -38,7 +38,13 @@ rtl/slice/blh_clk_ctrl.sv
 rtl/slice/blh_pat_seq.sv
 rtl/slice/blh_slice.sv
 dv/formal/blh_formal_slice.sv
+dv/formal/blh_formal_warm_reset.svh
 dv/formal/blh_formal_phase_ref.svh
 dv/formal/blh_formal_slice_common.svh
 dv/formal/blh_formal_abort_rules.svh
+dv/formal/blh_formal_slice_inputs.svh
+dv/formal/blh_formal_power_on.svh
+dv/formal/blh_formal_power_held.svh
+dv/formal/blh_formal_reset_handshake.svh
+dv/formal/blh_formal_seq_states.svh
 dv/formal/abort_slice/blh_formal_abort_slice.sv

@@ -4,35 +4,13 @@ module blh_formal_abort_slice
   import blh_build_pkg::*;
   import blh_pkg::*;
 (
-    input logic                             clk,
-    input logic                             por_n,
-    input logic                             rst_n,
-    input blh_snap_word_t                   snap_word,
-    input blh_glb_cfg_t                     glb_cfg,
-    input blh_slice_down_t                  slice_down,
-    input logic            [NUM_CHAINS-1:0] part_scan_out,
-    input logic                             part_reset_done,
-    input logic                             part_quiesce_ack
+    `include "blh_formal_slice_inputs.svh"
 );
 
   localparam int unsigned REFERENCE_WAIT = 4;
   localparam int unsigned COUNT_W = 8;
 
-  // Sequencer state codes as numbered in blh_part_seq
-  localparam logic [3:0] SEQ_START = 4'd0;
-  localparam logic [3:0] SEQ_IDLE = 4'd1;
-  localparam logic [3:0] SEQ_QUIESCE_LOW = 4'd2;
-  localparam logic [3:0] SEQ_QUIESCE = 4'd3;
-  localparam logic [3:0] SEQ_CLAMP = 4'd4;
-  localparam logic [3:0] SEQ_TEST = 4'd6;
-  localparam logic [3:0] SEQ_EXIT = 4'd7;
-  localparam logic [3:0] SEQ_RESET_RAISE = 4'd8;
-  localparam logic [3:0] SEQ_RESET_HIGH = 4'd9;
-  localparam logic [3:0] SEQ_RESET_LOW = 4'd10;
-  localparam logic [3:0] SEQ_RELEASE = 4'd12;
-  localparam logic [3:0] SEQ_DONE = 4'd13;
-  localparam logic [3:0] SEQ_RECOVERY = 4'd14;
-  localparam logic [3:0] SEQ_FAULTED = 4'd15;
+  `include "blh_formal_seq_states.svh"
 
   // Clock controller capture state as numbered in blh_clk_ctrl
   localparam logic [2:0] CLK_CAPTURE = 3'd4;
@@ -69,13 +47,6 @@ module blh_formal_abort_slice
   `include "blh_formal_slice_common.svh"
   `include "blh_formal_abort_rules.svh"
 
-  // Keep por_n high after the first cycle
-  always_comb begin
-    if (!init_q) begin
-      assume (por_n);
-    end
-  end
-
   assign slice_rst_n = dut.slice.slice_rst_n;
   assign seq_freeze = dut.slice.guard_freeze_q;
   assign seq_state = dut.slice.part_seq.state_q;
@@ -93,7 +64,7 @@ module blh_formal_abort_slice
   // from the raise into the high state, as the sequencer counts it.
   always_ff @(posedge clk) begin
     seq_state_q <= seq_state;
-    end_kept_q <= dut.slice.guard_seq_end.valid;
+    end_kept_q  <= dut.slice.guard_seq_end.valid;
   end
 
   assign wait_restart = (seq_state != seq_state_q)
@@ -174,7 +145,7 @@ module blh_formal_abort_slice
 
   always_ff @(posedge clk) begin
     slice_rst_n_q <= slice_rst_n;
-    seq_freeze_q <= seq_freeze;
+    seq_freeze_q  <= seq_freeze;
     if (init_q) begin
       leave_age_q <= '1;
     end else if (end_leave) begin

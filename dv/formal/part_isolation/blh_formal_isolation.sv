@@ -4,21 +4,11 @@ module blh_formal_isolation
   import blh_build_pkg::*;
   import blh_pkg::*;
 (
-    input logic                             clk,
-    input logic                             por_n,
-    input logic                             rst_n,
-    input logic                             phase_ref,
-    input blh_snap_word_t                   snap_word,
-    input blh_glb_cfg_t                     glb_cfg,
-    input blh_slice_down_t                  slice_down,
-    input logic            [NUM_CHAINS-1:0] part_scan_out,
-    input logic                             part_reset_done,
-    input logic                             part_quiesce_ack
+    input logic phase_ref,
+    `include "blh_formal_slice_inputs.svh"
 );
 
-  // Sequencer state codes as numbered in blh_part_seq
-  localparam logic [3:0] SEQ_START = 4'd0;
-  localparam logic [3:0] SEQ_IDLE = 4'd1;
+  `include "blh_formal_seq_states.svh"
 
   logic selected_q;
   logic snapshot_seen_q;

@@ -4,16 +4,8 @@ module blh_formal_release
   import blh_build_pkg::*;
   import blh_pkg::*;
 (
-    input logic                             clk,
-    input logic                             por_n,
-    input logic                             rst_n,
-    input logic                             phase_ref,
-    input blh_snap_word_t                   snap_word,
-    input blh_glb_cfg_t                     glb_cfg,
-    input blh_slice_down_t                  slice_down,
-    input logic            [NUM_CHAINS-1:0] part_scan_out,
-    input logic                             part_reset_done,
-    input logic                             part_quiesce_ack
+    input logic phase_ref,
+    `include "blh_formal_slice_inputs.svh"
 );
 
   typedef enum logic [2:0] {
@@ -30,8 +22,6 @@ module blh_formal_release
   handshake_e handshake_q;
   handshake_e handshake_d;
   logic clamp_q;
-  logic reset_req_q;
-  logic reset_done_q;
   logic freeze_q;
   logic frozen_in_run_q;
   logic clamp_release;
@@ -43,26 +33,11 @@ module blh_formal_release
   logic [RELEASE_AGE_W-1:0] release_age;
 
   `include "blh_formal_slice_common.svh"
-
-  // Keep por_n high after the first cycle. A power-on reset is the only
-  // one that may drop the clamp at once.
-  always_comb begin
-    if (!init_q) begin
-      assume (por_n);
-    end
-  end
+  `include "blh_formal_power_held.svh"
+  `include "blh_formal_reset_handshake.svh"
 
   // Judge the freeze where the guard sees it, behind the slice's boundary flop
   assign slice_freeze = dut.slice.guard_freeze_q;
-
-  // Let the partition answer reset_req as a four-phase handshake: reset_done
-  // rises only after reset_req was seen high and falls only after it was
-  // seen low
-  always_comb begin
-    if (!init_q && part_reset_done != reset_done_q) begin
-      assume (part_reset_done == reset_req_q);
-    end
-  end
 
   // Follow the reset handshake at the ports since scan_en was last high
   always_comb begin
@@ -101,15 +76,11 @@ module blh_formal_release
     if (init_q) begin
       handshake_q <= HANDSHAKE_NONE;
       clamp_q <= 1'b0;
-      reset_req_q <= 1'b0;
-      reset_done_q <= part_reset_done;
       freeze_q <= 1'b0;
       frozen_in_run_q <= 1'b0;
     end else begin
       handshake_q <= handshake_d;
       clamp_q <= part_clamp;
-      reset_req_q <= part_reset_req;
-      reset_done_q <= part_reset_done;
       freeze_q <= slice_freeze;
       if (!part_clamp) begin
         frozen_in_run_q <= 1'b0;

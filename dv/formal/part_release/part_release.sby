@@ -38,5 +38,10 @@ rtl/slice/blh_clk_ctrl.sv
 rtl/slice/blh_pat_seq.sv
 rtl/slice/blh_slice.sv
 dv/formal/blh_formal_slice.sv
+dv/formal/blh_formal_warm_reset.svh
 dv/formal/blh_formal_slice_common.svh
+dv/formal/blh_formal_slice_inputs.svh
+dv/formal/blh_formal_power_on.svh
+dv/formal/blh_formal_power_held.svh
+dv/formal/blh_formal_reset_handshake.svh
 dv/formal/part_release/blh_formal_release.sv

@@ -4,15 +4,7 @@ module blh_formal_pat_drain
   import blh_build_pkg::*;
   import blh_pkg::*;
 (
-    input logic                             clk,
-    input logic                             por_n,
-    input logic                             rst_n,
-    input blh_snap_word_t                   snap_word,
-    input blh_glb_cfg_t                     glb_cfg,
-    input blh_slice_down_t                  slice_down,
-    input logic            [NUM_CHAINS-1:0] part_scan_out,
-    input logic                             part_reset_done,
-    input logic                             part_quiesce_ack
+    `include "blh_formal_slice_inputs.svh"
 );
 
   // Pattern sequencer state codes as numbered in blh_pat_seq
@@ -27,13 +19,7 @@ module blh_formal_pat_drain
 
   `include "blh_formal_phase_ref.svh"
   `include "blh_formal_slice_common.svh"
-
-  // Keep por_n high after the first cycle
-  always_comb begin
-    if (!init_q) begin
-      assume (por_n);
-    end
-  end
+  `include "blh_formal_power_held.svh"
 
   assign pat_state = dut.slice.pat_seq.state_q;
   assign result_valid = dut.slice.pat_seq.misr_seq_result_valid;

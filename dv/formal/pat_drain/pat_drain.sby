@@ -44,6 +44,10 @@ rtl/slice/blh_clk_ctrl.sv
 rtl/slice/blh_pat_seq.sv
 rtl/slice/blh_slice.sv
 dv/formal/blh_formal_slice.sv
+dv/formal/blh_formal_warm_reset.svh
 dv/formal/blh_formal_phase_ref.svh
 dv/formal/blh_formal_slice_common.svh
+dv/formal/blh_formal_slice_inputs.svh
+dv/formal/blh_formal_power_on.svh
+dv/formal/blh_formal_power_held.svh
 dv/formal/pat_drain/blh_formal_pat_drain.sv
