@@ -1,8 +1,5 @@
 // Access under proof with its reset controller
 
-  logic guard_freeze;
-  logic core_rst_n;
-  logic core_por_n;
   logic [DATA_W-1:0] PRDATA;
   logic PREADY;
   logic PSLVERR;
@@ -16,8 +13,7 @@
   blh_glb_cfg_t access_fabric_glb_cfg;
   blh_ate_owner_t [NUM_GROUPS-1:0] access_fabric_ate_owner;
   logic access_fabric_table_credit;
-  localparam int unsigned TABLE_CREDIT_W = $clog2(TABLE_REQ_DEPTH + 1);
-  logic [TABLE_CREDIT_W-1:0] table_credits_q;
+  logic [$clog2(TABLE_REQ_DEPTH + 1)-1:0] table_credits_q;
   blh_table_rsp_t access_fabric_table_rsp;
   logic access_diag_log_pop;
   blh_irq_t access_diag_irq_clear;
@@ -30,14 +26,7 @@
   logic [DATA_W-1:0] wdata_q;
   logic [DATA_W/8-1:0] strb_q;
 
-  blh_reset_ctrl u_reset_ctrl (
-      .clk         (clk),
-      .por_n       (por_n),
-      .rst_n       (rst_n),
-      .guard_freeze(guard_freeze),
-      .core_rst_n  (core_rst_n),
-      .core_por_n  (core_por_n)
-  );
+  `include "blh_formal_reset_ctrl.svh"
 
   // The TAP runs on clk here, so both masters meet in every cycle pattern
   blh_access u_access (
@@ -116,20 +105,19 @@
   );
 
   // Send table reads only with a credit, as the fabric does
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      table_credits_q <= TABLE_CREDIT_W'(TABLE_REQ_DEPTH);
-    end else begin
-      table_credits_q <= table_credits_q - TABLE_CREDIT_W'(fabric_access_table_req.valid) +
-          TABLE_CREDIT_W'(access_fabric_table_credit);
-    end
-  end
+  blh_formal_credits #(
+      .DEPTH(TABLE_REQ_DEPTH)
+  ) table_credits (
+      .clk      (clk),
+      .rst_n    (core_rst_n),
+      .started  (started_q),
+      .send     (fabric_access_table_req.valid),
+      .credit   (access_fabric_table_credit),
+      .credits_q(table_credits_q)
+  );
 
   always_comb begin
     if (started_q && core_rst_n) begin
-      if (table_credits_q == '0) begin
-        assume (!fabric_access_table_req.valid);
-      end
       assert (int'(table_credits_q) + int'(u_access.table_queue_count) +
               int'(u_access.fabric_access_table_req_q.valid) + int'(u_access.table_credit_q) ==
               int'(TABLE_REQ_DEPTH));

@@ -5,27 +5,9 @@ module blh_access_snapshot_formal
   import blh_pkg::*;
   import blh_access_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   por_n,
-    input logic                                   rst_n,
-    input logic                                   PSEL,
-    input logic                                   PENABLE,
-    input logic                                   PWRITE,
-    input logic              [        ADDR_W-1:0] PADDR,
-    input logic              [        DATA_W-1:0] PWDATA,
-    input logic              [      DATA_W/8-1:0] PSTRB,
-    input logic                                   tms,
-    input logic                                   tdi,
-    input logic                                   trst_n,
-    input blh_snap_req_t                          sched_access_snap_req,
-    input blh_table_req_t                         fabric_access_table_req,
-    input blh_sched_status_t                      sched_access_status,
-    input blh_slice_status_t [NUM_PARTITIONS-1:0] fabric_access_status,
-    input blh_log_status_t                        diag_access_log,
-    input blh_irq_t                               diag_access_irq,
-    input blh_part_result_t  [NUM_PARTITIONS-1:0] diag_access_result,
-    input logic              [NUM_PARTITIONS-1:0] run_end,
-    input logic              [  TABLE_ADDR_W-1:0] watched
+    input logic [NUM_PARTITIONS-1:0] run_end,
+    input logic [  TABLE_ADDR_W-1:0] watched,
+    `include "blh_formal_access_inputs.svh"
 );
 
   localparam int unsigned P = NUM_PARTITIONS;
@@ -34,7 +16,6 @@ module blh_access_snapshot_formal
   logic snap_pending_q;
   logic snap_tail_q;
   blh_snap_req_t snap_req_q;
-  logic [TABLE_ADDR_W-1:0] watched_q;
   logic [PART_W-1:0] watched_partition;
 
   logic [P-1:0] running_q;
@@ -108,16 +89,7 @@ module blh_access_snapshot_formal
     end
   end
 
-  // Watch one table entry for the whole trace
-  always_ff @(posedge clk) begin
-    watched_q <= watched;
-  end
-
-  always_comb begin
-    if (started_q) begin
-      assume (watched == watched_q);
-    end
-  end
+  `include "blh_formal_watched.svh"
 
   assign watched_partition = watched[TABLE_ADDR_W-1-:PART_W];
   assign active_partition = u_access.u_snapshot.active_addr[TABLE_ADDR_W-1-:PART_W];

@@ -13,11 +13,14 @@ vcd off
 smtbmc bitwuzla
 
 [script]
-read_slang -U SYNTHESIS -f rtl/blh_lbist_large.f blh_formal_apb_master.sv blh_apb_formal.sv --top blh_apb_formal
+read_slang -U SYNTHESIS -f rtl/blh_lbist_large.f blh_formal_apb_master.sv blh_formal_credits.sv blh_apb_formal.sv --top blh_apb_formal
 prep -top blh_apb_formal
 
 [files]
 rtl
 dv/formal/apb/blh_apb_formal.sv
 dv/formal/blh_formal_apb_master.sv
+dv/formal/blh_formal_credits.sv
+dv/formal/blh_formal_access_inputs.svh
+dv/formal/blh_formal_reset_ctrl.svh
 dv/formal/blh_formal_access_common.svh

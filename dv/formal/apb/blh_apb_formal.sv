@@ -4,26 +4,8 @@ module blh_apb_formal
   import blh_build_pkg::*;
   import blh_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   por_n,
-    input logic                                   rst_n,
-    input logic                                   PSEL,
-    input logic                                   PENABLE,
-    input logic                                   PWRITE,
-    input logic              [        ADDR_W-1:0] PADDR,
-    input logic              [        DATA_W-1:0] PWDATA,
-    input logic              [      DATA_W/8-1:0] PSTRB,
-    input logic              [               2:0] PPROT,
-    input logic                                   tms,
-    input logic                                   tdi,
-    input logic                                   trst_n,
-    input blh_snap_req_t                          sched_access_snap_req,
-    input blh_table_req_t                         fabric_access_table_req,
-    input blh_sched_status_t                      sched_access_status,
-    input blh_slice_status_t [NUM_PARTITIONS-1:0] fabric_access_status,
-    input blh_log_status_t                        diag_access_log,
-    input blh_irq_t                               diag_access_irq,
-    input blh_part_result_t  [NUM_PARTITIONS-1:0] diag_access_result
+    input logic [2:0] PPROT,
+    `include "blh_formal_access_inputs.svh"
 );
 
   localparam logic [2:0] RESET_RUN = 3'b001;

@@ -36,7 +36,6 @@ module blh_fail_log_formal
   blh_irq_t diag_access_irq;
   blh_part_result_t [P-1:0] diag_access_result;
 
-  logic started_q = 1'b0;
   logic [COUNT_W-1:0] credits_q;
   logic push_fire;
   logic pop_fire;
@@ -76,32 +75,19 @@ module blh_fail_log_formal
       .diag_access_result       (diag_access_result)
   );
 
-  // Start from reset
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_n);
-    end
-  end
+  `include "blh_formal_reset_start.svh"
 
   // Send records only with a credit for a free log entry, as the fabric does
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      credits_q <= COUNT_W'(LOG_DEPTH);
-    end else begin
-      credits_q <= credits_q - COUNT_W'(fabric_diag_record.valid) +
-          COUNT_W'(diag_fabric_record_credit);
-    end
-  end
-
-  always_comb begin
-    if (started_q && rst_n && (credits_q == '0)) begin
-      assume (!fabric_diag_record.valid);
-    end
-  end
+  blh_formal_credits #(
+      .DEPTH(LOG_DEPTH)
+  ) record_credits (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .started  (started_q),
+      .send     (fabric_diag_record.valid),
+      .credit   (diag_fabric_record_credit),
+      .credits_q(credits_q)
+  );
 
   // Records enter and leave the log behind the port registers of Diag
   assign push_fire = u_diag.log_push;

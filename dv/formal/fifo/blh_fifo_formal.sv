@@ -23,7 +23,6 @@ module blh_fifo_formal #(
   logic [COUNT_W-1:0] count;
   logic push_fire;
   logic pop_fire;
-  logic started_q = 1'b0;
   logic tracking_q;
   word_t tracked_data_q;
   logic [COUNT_W-1:0] ahead_q;
@@ -48,16 +47,7 @@ module blh_fifo_formal #(
   assign push_fire = push_valid && push_ready;
   assign pop_fire  = pop_valid && pop_ready;
 
-  // Start from reset
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_n);
-    end
-  end
+  `include "blh_formal_reset_start.svh"
 
   // Follow one pushed word, chosen freely, and count the words ahead of it
   always_ff @(posedge clk or negedge rst_n) begin

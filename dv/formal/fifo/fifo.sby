@@ -18,4 +18,5 @@ prep -top blh_fifo_formal
 
 [files]
 rtl
+dv/formal/blh_formal_reset_start.svh
 dv/formal/fifo/blh_fifo_formal.sv

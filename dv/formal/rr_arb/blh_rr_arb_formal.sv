@@ -14,8 +14,6 @@ module blh_rr_arb_formal #(
   localparam int unsigned COUNT_W = $clog2(N + 1);
 
   logic [N-1:0] grant;
-  logic started_q = 1'b0;
-  logic [INDEX_W-1:0] watched_q;
   logic watched_request;
   logic watched_served;
   logic other_served;
@@ -34,27 +32,9 @@ module blh_rr_arb_formal #(
       .grant  (grant)
   );
 
-  // Start from reset
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-  end
+  `include "blh_formal_reset_start.svh"
 
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_n);
-    end
-  end
-
-  // Watch one requester for the whole trace
-  always_ff @(posedge clk) begin
-    watched_q <= watched;
-  end
-
-  always_comb begin
-    if (started_q) begin
-      assume (watched == watched_q);
-    end
-  end
+  `include "blh_formal_watched.svh"
 
   assign watched_request = request[watched];
   assign watched_served = advance && grant[watched];

@@ -18,4 +18,6 @@ prep -top blh_rr_arb_formal
 
 [files]
 rtl
+dv/formal/blh_formal_reset_start.svh
+dv/formal/blh_formal_watched.svh
 dv/formal/rr_arb/blh_rr_arb_formal.sv

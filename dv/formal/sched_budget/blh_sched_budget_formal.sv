@@ -31,7 +31,6 @@ module blh_sched_budget_formal
   blh_sched_status_t sched_access_status;
   blh_sched_status_t status_q;
 
-  logic started_q = 1'b0;
   logic snap_valid_q;
   logic [P-1:0][COST_W-1:0] cost_cfg_q;
   logic [P-1:0][COST_W-1:0] cost_cfg_q2;
@@ -65,16 +64,7 @@ module blh_sched_budget_formal
       .sched_access_status      (sched_access_status)
   );
 
-  // Start from reset
-  always_ff @(posedge clk) begin
-    started_q <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_q) begin
-      assume (!rst_n);
-    end
-  end
+  `include "blh_formal_reset_start.svh"
 
   always_comb begin
     for (int unsigned p = 0; p < P; p++) begin
@@ -101,7 +91,7 @@ module blh_sched_budget_formal
         admitted_cost_q[sched_access_snap_req.partition] <=
             cost_cfg_q2[sched_access_snap_req.partition];
       end
-      hold_q <= hold;
+      hold_q   <= hold;
       status_q <= sched_access_status;
     end
   end

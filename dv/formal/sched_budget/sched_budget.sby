@@ -18,4 +18,5 @@ prep -top blh_sched_budget_formal
 
 [files]
 rtl
+dv/formal/blh_formal_reset_start.svh
 dv/formal/sched_budget/blh_sched_budget_formal.sv

@@ -26,9 +26,6 @@ module blh_tap_bridge_formal
     CORE_ACK
   } core_state_e;
 
-  logic guard_freeze;
-  logic core_rst_n;
-  logic core_por_n;
   logic tck_rst_n;
   logic regacc_update;
   logic [REGACC_W-1:0] regacc_shift;
@@ -48,14 +45,7 @@ module blh_tap_bridge_formal
   logic reset_since_start_q;
   logic tap_reset_in_flight_q;
 
-  blh_reset_ctrl u_reset_ctrl (
-      .clk         (clk),
-      .por_n       (por_n),
-      .rst_n       (rst_n),
-      .guard_freeze(guard_freeze),
-      .core_rst_n  (core_rst_n),
-      .core_por_n  (core_por_n)
-  );
+  `include "blh_formal_reset_ctrl.svh"
 
   assign tck_rst_n = trst_n && core_por_n;
 
@@ -198,10 +188,10 @@ module blh_tap_bridge_formal
   // a TAP reset that came before its grant
   always_ff @(posedge clk or negedge por_n) begin
     if (!por_n) begin
-      reset_since_start_q <= 1'b0;
+      reset_since_start_q   <= 1'b0;
       tap_reset_in_flight_q <= 1'b0;
     end else if (owed == 2'd0) begin
-      reset_since_start_q <= 1'b0;
+      reset_since_start_q   <= 1'b0;
       tap_reset_in_flight_q <= 1'b0;
     end else begin
       if (!core_rst_n) begin

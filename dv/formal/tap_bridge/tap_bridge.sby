@@ -21,4 +21,5 @@ prep -top blh_tap_clocks
 [files]
 rtl
 dv/formal/tap_bridge/blh_tap_bridge_formal.sv
+dv/formal/blh_formal_reset_ctrl.svh
 dv/formal/tap_bridge/blh_tap_clocks.v
