@@ -43,15 +43,66 @@ left as free inputs, which covers every value their stages could hold. The
 harness chooses the partition index on ``top_slice_part_index``. A change to
 the slice ports is made there once.
 
-Setup that several harnesses share is kept in include files under
-``dv/formal/``. Every slice harness includes ``blh_formal_slice_common.svh``,
-which declares the slice outputs, holds ``por_n`` low in the first cycle,
-ties the partition index and instantiates ``blh_formal_slice``. The ``apb``
-and ``access_snapshot`` harnesses include ``blh_formal_access_common.svh``
-for Access, its reset controller, the APB master rules and the table
-credits. The phase reference comes from ``blh_formal_phase_ref.svh``, and the
-timeout and reset handshake rules and the engine-stop count of the two
-abort proofs from ``blh_formal_abort_rules.svh``.
+Setup that several harnesses share is kept under ``dv/formal/``. The free
+inputs of a harness are its ports, so the slice and Access harnesses include
+their common port lists inside their port declarations.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - File
+     - Contents
+     - Used by
+   * - ``blh_formal_slice_inputs.svh``
+     - Free inputs of the slice harnesses
+     - part_isolation, part_release, abort_slice, pat_drain
+   * - ``blh_formal_slice_common.svh``
+     - Slice outputs, the partition index and the ``blh_formal_slice``
+       instance
+     - part_isolation, part_release, abort_slice, pat_drain
+   * - ``blh_formal_warm_reset.svh``
+     - ``blh_reset_ctrl`` with the top level's freeze margins
+     - ``blh_formal_slice``, abort_bound
+   * - ``blh_formal_power_on.svh``
+     - ``por_n`` low in the first cycle
+     - Slice harnesses, abort_bound
+   * - ``blh_formal_power_held.svh``
+     - ``por_n`` high after the first cycle
+     - part_release, abort_slice, abort_bound, pat_drain
+   * - ``blh_formal_reset_handshake.svh``
+     - Partition side of the reset handshake
+     - part_release, abort_slice, abort_bound
+   * - ``blh_formal_abort_rules.svh``
+     - Timeouts and the engine-stop count
+     - abort_slice, abort_bound
+   * - ``blh_formal_seq_states.svh``
+     - Sequencer state codes
+     - part_isolation, abort_slice, abort_bound
+   * - ``blh_formal_phase_ref.svh``
+     - Phase reference, one cycle in four
+     - abort_slice, abort_bound, pat_drain
+   * - ``blh_formal_access_inputs.svh``
+     - Free inputs of the Access harnesses
+     - apb, access_snapshot
+   * - ``blh_formal_access_common.svh``
+     - Access, the APB master rules and the table credits
+     - apb, access_snapshot
+   * - ``blh_formal_reset_ctrl.svh``
+     - ``blh_reset_ctrl`` with its default margins
+     - apb, access_snapshot, tap_bridge
+   * - ``blh_formal_apb_master.sv``
+     - APB4 master rules
+     - apb, access_snapshot
+   * - ``blh_formal_credits.sv``
+     - Credit count and the rule to send only with a credit
+     - apb, access_snapshot, fail_log
+   * - ``blh_formal_reset_start.svh``
+     - ``rst_n`` low in the first cycle
+     - fifo, rr_arb, sched_budget, fail_log
+   * - ``blh_formal_watched.svh``
+     - ``watched`` held for the whole trace
+     - rr_arb, access_snapshot
 
 Running the proofs
 ------------------

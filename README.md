@@ -529,7 +529,7 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
   mutant proof wrappers repeat the port lists of the units they instantiate.
   The formal harnesses connect each unit once, in shared setup files, except
   the abort-bound harness, which wires the sequencer and guard as the slice
-  does, and harnesses with the same free inputs repeat their declarations.
+  does.
 - In `random_traffic`, the timeout and recovery outcomes are checked against
   the specification's rules in the test itself, not through the scheduler
   model. A frozen partition's clock-gate window check rests during a warm
