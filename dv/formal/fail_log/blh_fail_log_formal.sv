@@ -94,25 +94,21 @@ module blh_fail_log_formal
   assign pop_fire  = u_diag.log_pop;
 
   // Follow one record into the log, chosen freely
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tracking_q <= 1'b0;
-      tracked_q  <= '0;
-      ahead_q    <= '0;
-    end else if (tracking_q) begin
-      if (pop_fire) begin
-        if (ahead_q == '0) begin
-          tracking_q <= 1'b0;
-        end else begin
-          ahead_q <= ahead_q - 1'b1;
-        end
-      end
-    end else if (push_fire && track_select) begin
-      tracking_q <= 1'b1;
-      tracked_q  <= u_diag.fabric_diag_record_q.record;
-      ahead_q    <= COUNT_W'(diag_access_log.entries) - (pop_fire ? 1'b1 : 1'b0);
-    end
-  end
+  blh_formal_tracker #(
+      .data_t (blh_fail_record_t),
+      .COUNT_W(COUNT_W)
+  ) tracker (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_fire (push_fire),
+      .pop_fire  (pop_fire),
+      .select    (track_select),
+      .push_data (u_diag.fabric_diag_record_q.record),
+      .count     (COUNT_W'(diag_access_log.entries)),
+      .tracking_q(tracking_q),
+      .tracked_q (tracked_q),
+      .ahead_q   (ahead_q)
+  );
 
   // Records leave in arrival order, none lost, none repeated
   always_comb begin

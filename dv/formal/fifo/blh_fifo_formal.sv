@@ -50,25 +50,21 @@ module blh_fifo_formal #(
   `include "blh_formal_reset_start.svh"
 
   // Follow one pushed word, chosen freely, and count the words ahead of it
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tracking_q <= 1'b0;
-      tracked_data_q <= '0;
-      ahead_q <= '0;
-    end else if (tracking_q) begin
-      if (pop_fire) begin
-        if (ahead_q == '0) begin
-          tracking_q <= 1'b0;
-        end else begin
-          ahead_q <= ahead_q - 1'b1;
-        end
-      end
-    end else if (push_fire && track_select) begin
-      tracking_q <= 1'b1;
-      tracked_data_q <= push_data;
-      ahead_q <= pop_fire ? count - 1'b1 : count;
-    end
-  end
+  blh_formal_tracker #(
+      .data_t (word_t),
+      .COUNT_W(COUNT_W)
+  ) tracker (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_fire (push_fire),
+      .pop_fire  (pop_fire),
+      .select    (track_select),
+      .push_data (push_data),
+      .count     (count),
+      .tracking_q(tracking_q),
+      .tracked_q (tracked_data_q),
+      .ahead_q   (ahead_q)
+  );
 
   assign tracked_slot = u_fifo.read_ptr_q + PTR_W'(ahead_q);
 
