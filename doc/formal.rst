@@ -97,6 +97,9 @@ their common port lists inside their port declarations.
    * - ``blh_formal_credits.sv``
      - Credit count and the rule to send only with a credit
      - apb, access_snapshot, fail_log
+   * - ``blh_formal_tracker.sv``
+     - One entry followed through a queue, with the count ahead of it
+     - fifo, fail_log
    * - ``blh_formal_reset_start.svh``
      - ``rst_n`` low in the first cycle
      - fifo, rr_arb, sched_budget, fail_log
