@@ -131,9 +131,9 @@ ones, wait for ``reset_done`` high, ``reset_req`` low, wait for
 ``quiesce_ack`` low. Every wait has its timeout (see `Timeouts`_). Recovery
 ends with ``sm_done`` and result RECOVERED and a fault report, because the
 run it ended has no requester left. An abort during recovery has no effect
-on it. A partition whose faulted flag was set
-before the warm reset stays faulted. While a partition is recovering or
-faulted, no run is admitted to it. Every other register, the scheduler state
+on it. A partition whose faulted flag was set before the warm reset stays
+faulted. While a partition is recovering or faulted, no run is admitted to
+it. Every other register, the scheduler state
 and the fail log return to their reset values. The interval tables and the
 waiting fault reports are kept.
 
@@ -720,11 +720,11 @@ did not pass also gives one fault report, as does every recovery. A request
 cancelled before admission, or refused for budget before admission, gives
 ``sm_done`` only. Two ends of one partition never share a cycle. The
 scheduler refuses a request pending behind a run only once the run has
-ended, so the refusal's ``sm_done`` comes after the run's own. A cancellation
-of that request by an abort can come before or after the run's own end (see
-Aborts). A warm reset clears the scheduler's run state, so a request taken
-after the reset can be refused or cancelled before the end of a run that the
-guard keeps or recovers.
+ended, so the refusal's ``sm_done`` comes after the run's own. The order of
+the run's end and a cancellation of that request is given under `Aborts`_. A
+warm reset clears the scheduler's run state, so a request taken after the
+reset can be refused or cancelled before the end of a run that the guard
+keeps or recovers.
 Each cycle in which ``sm_done[p]`` is high carries one end, so two ends in
 consecutive cycles show as ``sm_done[p]`` high for two cycles.
 
@@ -777,7 +777,7 @@ round-robin among equals.
 A run's cost is ``PART_COST.cost`` as it reads at admission, and a later
 write to it changes only later runs. ``PART_COST.prio`` is read live, for
 holds and resumes as well as for admissions, from the cycle given under
-Budget.
+`Budget`_.
 
 After the internal warm reset releases, the scheduler admits nothing for a
 round trip (see `Builds`_) plus three cycles, which is 7 cycles in the small
@@ -792,27 +792,21 @@ Budget
 The counted sum never exceeds the enforced budget. The scheduler acts on a
 request that is high on ``sm_test_req`` in cycle c from cycle c + 2 on. It
 acts on a ``BUDGET`` write, and on the priority that a ``PART_COST`` write
-sets, from the cycle given below, counted from the cycle in which the write
+sets, from the cycle given below, with w the cycle in which the write
 completes (``PREADY`` high).
 
-===================== ======================= =================================
-Write                 Acted on                Same point as a request high in
-===================== ======================= =================================
-``BUDGET``            2 cycles after the      The write's completion cycle
-                      completion
-``PART_COST.prio``    1 cycle after the       The cycle before the write's
-                      completion              completion
-===================== ======================= =================================
+===================== ==============
+Write                 Acted on from
+===================== ==============
+``BUDGET``            w + 2
+``PART_COST.prio``    w + 1
+===================== ==============
 
 A request that is high only in cycles before the completion of a ``BUDGET``
 write can therefore be refused on the old value, and its ``sm_done`` with
 BUDGET can come after the write. A new priority ranks every admission, hold
 and resume that the scheduler decides from that cycle on, and every earlier
-decision uses the old priority. For example, when two partitions are
-requested in the same cycle c and nothing else is pending or in a snapshot,
-and a write changes the priority of one of them, the first admission follows
-the new priority if the write completes in cycle c + 1 or earlier, and the
-old priority if it completes in cycle c + 2 or later.
+decision uses the old priority.
 
 An increase of ``BUDGET`` is enforced at once. When ``BUDGET`` falls below
 the counted sum, runs are held, lowest priority first, until the counted sum
@@ -892,10 +886,8 @@ of ``sm_done``, is ignored for that run. The safety manager then sees
 abort than stated above, and a fault report if that result is FAIL, so the
 abort is never lost without trace. If a request for that partition is
 pending behind the run, the abort cancels it, and the request ends with its
-own ``sm_done`` ABORTED and no fault report. The cancellation does not wait
-for the run, so the order of the two ends is free. They belong to different
-requests, and only the run's own end can give a fault report. Otherwise the
-abort has no effect.
+own ``sm_done`` ABORTED and no fault report. The two ends come in either
+order. Otherwise the abort has no effect.
 A result that is not PASS or FAIL (a timeout, ACK_STUCK or reset-timeout
 fault) is kept even when an abort arrives in time.
 
