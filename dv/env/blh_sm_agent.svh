@@ -302,6 +302,7 @@ class blh_sm_agent;
       int unsigned result;
       bit of_run;
       bit known;
+      bit own_end;
       if (vif.done[p] !== 1'b1) continue;
       result = vif.result[p];
 
@@ -318,9 +319,11 @@ class blh_sm_agent;
            result inside {MODEL_RESET_TIMEOUT, MODEL_ACK_STUCK});
 
       // An end taken for the run's may have been the cancellation or refusal
-      // of a request, which the run's own end can follow
-      if (!of_run && run_doubt[p] && (result == MODEL_PASS || result == MODEL_FAIL ||
-                                      result == MODEL_QUIESCE_TIMEOUT)) begin
+      // of a request, which the run's own end can follow. A kept or recovered
+      // run can also end with a result of its recovery after it.
+      own_end = result inside {MODEL_PASS, MODEL_FAIL, MODEL_QUIESCE_TIMEOUT} ||
+          (run_kept[p] && result inside {MODEL_RECOVERED, MODEL_RESET_TIMEOUT, MODEL_ACK_STUCK});
+      if (!of_run && run_doubt[p] && own_end) begin
         foreach (owed[p][i]) if (owed[p][i].cycle == run_doubt_cycle[p]) owed[p][i].required = 0;
         of_run = 1;
       end

@@ -380,7 +380,7 @@ task edges_request_case(string side, int edge_number, int width);
   expect_scan_state = '0;
   sm_quiesce_rose = 0;
   edges_watch_start(q);
-  fall = longint'(env.cycle()) + EDGES_LEAD;
+  fall = longint'(env.cycle()) + EDGES_LEAD + ((edge_number < 0) ? -edge_number : 0);
   fork
     edges_pulse(0, q, fall, edge_number);
   join_none
@@ -468,11 +468,79 @@ task edges_abort_case(string side, int edge_number, int width, blh_top_run run);
   edges_cases++;
 endtask
 
+// A request taken after a warm reset waits behind the recovery of its
+// partition, and an abort in the recovery's release wait cancels it. The
+// cancel ends with ABORTED and no report, the recovery goes on, and it ends
+// with RECOVERED and its own report.
+localparam int EDGES_RELEASE_LATENCY = 200;
+localparam int EDGES_RELEASE_AFTER = 20;
+
+task edges_cancel_in_recovery(blh_top_run run);
+  int unsigned p = EDGES_RUN_PART;
+  blh_tb_part_knobs_t knobs = env.part_vif.knobs[p];
+  blh_tb_handshake_knobs_t fence = knobs.fence;
+  blh_top_done_t done;
+  longint fall;
+  longint released = -1;
+  bit reached;
+  bit seen;
+  string what = "an abort in a recovery's release wait, with a request behind the recovery";
+  blh_top_log::info($sformatf("case %0d, cycle %0d: %s", edges_cases, env.cycle(), what));
+
+  // Run into mid-shift with a slow quiesce_ack fall, then reset
+  env.sm.dones.delete();
+  env.sm.reports.delete();
+  program_globals(200);
+  env.program_config(run);
+  env.apb.write(blh_top_regs::window(p, blh_top_regs::EXPECTED_CRC), run.expected_crc);
+  fence.fall_latency = 16'(EDGES_RELEASE_LATENCY);
+  gap_set_fence(p, fence);
+  env.arm(run);
+  env.sm.request(p);
+  wait_phases('{p}, '{PHASE_SHIFT}, 100000, reached);
+  if (!reached) return;
+  expect_recover = '0;
+  expect_faulted = '0;
+  expect_recover[p] = 1'b1;
+  expect_scan_state = expect_recover;
+  fall = longint'(env.cycle()) + EDGES_LEAD;
+  edges_warm_reset(EDGES_LONG_WIDTH, fall);
+
+  // Request behind the recovery, and abort once quiesce_req has fallen
+  env.sm.request(p);
+  for (int i = 0; i < EDGES_END_LIMIT && released < 0; i++) begin
+    env.wait_cycles(1);
+    if (!env.part_vif.quiesce_req[p]) released = longint'(env.cycle());
+  end
+  if (released < 0) begin
+    blh_top_log::error({what, ": quiesce_req never fell in the recovery"});
+    return;
+  end
+  env.wait_cycles(EDGES_RELEASE_AFTER);
+  if (env.sm.take_done(p, done)) begin
+    blh_top_log::error($sformatf("%s: sm_done %0d before the abort", what, done.result));
+  end
+  if (!env.part_vif.quiesce_ack[p]) begin
+    blh_top_log::error({what, ": quiesce_ack fell before the abort"});
+  end
+  env.sm.abort(p);
+
+  // The cancel, then the recovery with the only report
+  env.wait_done(p, EDGES_RELEASE_LATENCY, done, seen);
+  if (seen) blh_top_log::check({what, ": sm_result of the cancel"}, done.result, MODEL_ABORTED);
+  check_recovery(p, EDGES_END_LIMIT);
+  end_check_quiet(p, what);
+  edges_check_registers(p, MODEL_RECOVERED, what);
+  gap_set_fence(p, knobs.fence);
+  edges_cases++;
+endtask
+
 task reset_warm_sm_edges();
   int unsigned p = EDGES_RUN_PART;
   int unsigned q = EDGES_REQUEST_PART;
   int high_long = EDGES_LONG_WIDTH + 1;
   int high_short = 2;
+  int end_edge;
   blh_top_run request_run;
   blh_top_run run;
   longint repeated;
@@ -513,6 +581,13 @@ task reset_warm_sm_edges();
   for (int e = 1 - EDGES_BEFORE; e <= high_short + EDGES_AFTER; e++) begin
     edges_request_case("one-cycle pulse", e, 1);
   end
+
+  // Requests whose CRC end falls at edge 5, the last before the internal
+  // reset, and at edge 6
+  end_edge = EDGES_RESET - int'(edges_crc_delay);
+  for (int e = end_edge; e <= end_edge + 1; e++)
+    edges_request_case("end at the reset", e, EDGES_LONG_WIDTH);
+  if (edges_outcomes[REQUEST_BEFORE] == 0) blh_top_log::error("no request ended before the reset");
   sm_quiesce_watch_on = 0;
   blh_top_log::info($sformatf(
                     "requests: %0d ended before the reset, %0d dropped, %0d not sampled, %0d taken after it",
@@ -532,6 +607,7 @@ task reset_warm_sm_edges();
   for (int e = high_long - EDGES_BEFORE; e <= high_long + EDGES_AFTER; e++) begin
     edges_abort_case("rise", e, EDGES_LONG_WIDTH, run);
   end
+  edges_cancel_in_recovery(run);
   blh_top_log::info($sformatf(
                     "%0d cases in %0d cycles", edges_cases, longint'(env.cycle()) - started));
 endtask

@@ -557,7 +557,8 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
   takes an ABORTED end after a release as the run's own only provisionally,
   because the cancellation of the request behind the run may come first,
   and when a BUDGET end follows it, it accepts the run's report with either
-  code.
+  code. After a warm reset the same holds for a BUDGET end, and a recovery's
+  RECOVERED, RESET_TIMEOUT or ACK_STUCK end that follows settles it.
 - The top-level run-end sweeps meet PASS, FAIL, ABORTED and BUDGET ends of
   the sequencer only in the release wait, so their recovery and drop
   outcomes are shown by the RESET_TIMEOUT and QUIESCE_TIMEOUT sweeps,
