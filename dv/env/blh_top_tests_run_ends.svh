@@ -498,6 +498,7 @@ endtask
 task ends_admission_sweep(int unsigned p, bit budget);
   blh_top_run run = generic_run(p, 16, 1, 1, 2, 0);
   int unsigned hits[3] = '{0, 0, 0};
+  int unsigned reached = SWEEP_PENDING;
   int unsigned result = budget ? MODEL_BUDGET : MODEL_ABORTED;
   string what = budget ? "a budget below the cost across the admission" :
       "an abort across the admission";
@@ -509,6 +510,7 @@ task ends_admission_sweep(int unsigned p, bit budget);
     bit seen;
     bit reported;
     bit touched;
+    int unsigned phase;
     string step = (budget && offset == 0) ? {what, ", ahead of the unmasking write"} : $sformatf(
         "%s, %0d cycles after the unmasking write", what, budget ? offset - 1 : offset
     );
@@ -549,11 +551,17 @@ task ends_admission_sweep(int unsigned p, bit budget);
       env.wait_released(p);
       if (ends_touched) ends_check_exit(p, step);
       if (!reported) blh_top_log::error({"no fault report for a run that was started, ", step});
-      hits[SWEEP_STARTED]++;
+      phase = SWEEP_STARTED;
     end else begin
-      if (reported) hits[SWEEP_SNAPSHOT]++;
-      else hits[SWEEP_PENDING]++;
+      phase = reported ? SWEEP_SNAPSHOT : SWEEP_PENDING;
     end
+    hits[phase]++;
+
+    // A later abort or write finds the request no earlier in its admission
+    if (phase < reached) begin
+      blh_top_log::error($sformatf("%s: ended in an earlier phase than the offset before", step));
+    end
+    if (phase > reached) reached = phase;
     blh_top_log::info($sformatf(
                       "%s: %s",
                       step,
@@ -659,7 +667,7 @@ endtask
 
 // A request behind a run, above the budget once PART_COST is raised in mid-run.
 // The run keeps the cost it was admitted with, ends with its own result, and
-// the request is refused.
+// the request is refused after that end.
 task ends_refusal_behind_run(int unsigned p);
   blh_top_run run = generic_run(p, 1, 8, 8, 8, 0);
   int unsigned cost = env.scoreboard.cost[p];
@@ -679,7 +687,7 @@ task ends_refusal_behind_run(int unsigned p);
 
   // The run's end and the refusal, and no report for either
   ends_expect_pair(p, run.model.outcome(run.expected_crc), MODEL_BUDGET, what, run_first);
-  if (!run_first) blh_top_log::info({what, ": the refusal went out before the run's end"});
+  if (!run_first) blh_top_log::error({what, ": the refusal went out before the run's end"});
   begin
     blh_top_report_t report;
     bit seen;
