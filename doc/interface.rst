@@ -133,9 +133,9 @@ ends with ``sm_done`` and result RECOVERED and a fault report, because the
 run it ended has no requester left. An abort during recovery has no effect
 on it. A partition whose faulted flag was set before the warm reset stays
 faulted. While a partition is recovering or faulted, no run is admitted to
-it. Every other register, the scheduler state
-and the fail log return to their reset values. The interval tables and the
-waiting fault reports are kept.
+it. Every other register, the scheduler state and the fail log return to
+their reset values. The interval tables and the waiting fault reports are
+kept.
 
 Run ends across a warm reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -491,8 +491,7 @@ for the pipeline:
   cycles after the fall. Its cycle then depends on when the abort arrives and
   on an open enable window, or on the guard's thaw and ``phase_ref``. The
   64-cycle abort bound holds at every depth.
-* The depth is lost with a warm reset, so recovery, and an abort during
-  recovery, wait as for depth 3.
+* The depth is lost with a warm reset, so recovery waits as for depth 3.
 
 The pipeline flops are reset with the partition. Because ``por_n`` also
 resets every partition, they hold 0 after a power-on reset. During a warm
