@@ -917,11 +917,35 @@ Timeouts
 Every wait of the partition sequencer has a timeout. The quiesce waits use
 ``QUIESCE_TIMEOUT`` and the reset waits use ``RESET_TIMEOUT``, counted in
 ``clk`` cycles from the start of the wait. A wait starts in the cycle before
-its request change shows at the port, and an acknowledge counts from the
-cycle it leaves the two-flop synchronizer. A value of 0 expires in the first
-cycle of the wait. An acknowledge seen in the same cycle as the expiry wins,
-and the sequence goes on. The expiry of the last wait of a recovery or of a
-recover command gives ACK_STUCK, as in a normal run.
+its request change shows at the port. A wait for an acknowledge to fall
+before its request starts in the cycle before the request would show if the
+acknowledge were low. The count is 0 in the first cycle of the wait, and a
+wait that is still open expires in the cycle in which the count reaches the
+timeout value, so a value of 0 expires in the first cycle. An acknowledge
+counts from the cycle it leaves the two-flop synchronizer. An acknowledge
+seen in the same cycle as the expiry wins, and the sequence goes on. The
+expiry of the last wait of a recovery or of a recover command gives
+ACK_STUCK, as in a normal run.
+
+The end of an expiry leaves the sequencer in the cycle of the expiry, which
+is cycle t of `Run ends across a warm reset`_, and ``sm_done`` shows L cycles
+later. With s the first cycle in which the port shows the request change and
+T the timeout value, the wait expires in cycle s + T - 1 and ``sm_done`` is
+high in cycle s + T + L - 1. The examples are for the small build (L = 5),
+and the large build shows each ``sm_done`` one cycle later.
+
+=============== ====================================== === ====== ===========
+Result          Wait, with its port change in cycle s  T   Expiry ``sm_done``
+=============== ====================================== === ====== ===========
+QUIESCE_TIMEOUT ``quiesce_req`` rises in cycle 100,    64  163    168
+                ``quiesce_ack`` never rises
+ACK_STUCK       ``quiesce_req`` falls at release in    64  163    168
+                cycle 100, ``quiesce_ack`` stays high
+RESET_TIMEOUT   ``reset_req`` rises in cycle 100,      60  159    164
+                ``reset_done`` never rises
+=============== ====================================== === ====== ===========
+
+Each wait gives its own result on expiry:
 
 =============================== ==================== ===========================
 Wait                            Result on expiry     Outputs after expiry
