@@ -124,6 +124,43 @@ class blh_top_tests;
     return run;
   endfunction
 
+  // Cycle of sm_done for a wait that expires: the wait starts the cycle
+  // before its request change first shows at the port, expires timeout
+  // cycles later, and its end takes L cycles to sm_done
+  function longint unsigned expiry_done_cycle(longint unsigned change, int unsigned timeout);
+    return change - 1 + timeout + blh_pkg::FABRIC_ROUND_TRIP / 2 + blh_pkg::UNIT_PORT_STAGES + 2;
+  endfunction
+
+  // Check that an expiry's sm_done came in the one cycle the rule gives
+  function void check_expiry(string what, longint unsigned change, longint unsigned done_at,
+                             int unsigned timeout);
+    longint unsigned expected = expiry_done_cycle(change, timeout);
+    if (change == 0 || done_at == 0) begin
+      blh_top_log::error(
+          $sformatf(
+          "%s: expiry not timed (request change in cycle %0d, sm_done %0d)", what, change, done_at
+          ));
+      return;
+    end
+    blh_top_log::info($sformatf(
+                      "%s: request change in cycle %0d, timeout %0d, sm_done in %0d, expected %0d",
+                      what,
+                      change,
+                      timeout,
+                      done_at,
+                      expected
+                      ));
+    if (done_at != expected) begin
+      blh_top_log::error($sformatf(
+                         "%s: sm_done of the expiry in cycle %0d, expected %0d (%0d cycles off)",
+                         what,
+                         done_at,
+                         expected,
+                         longint'(done_at) - longint'(expected)
+                         ));
+    end
+  endfunction
+
   // Program a run, read it back, and run it to the end
   task program_and_run(blh_top_run run, bit from_software = 0, int unsigned limit = 400000);
     run.compute();

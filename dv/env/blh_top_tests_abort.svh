@@ -144,13 +144,41 @@ endtask
 // Quiesce waits that expire
 // ---------------------------------------------------------------------------
 
-// Request a run whose fence misbehaves and check the result and fault code
-task quiesce_expiry(blh_tb_handshake_knobs_t fence, int unsigned expected, string what);
+localparam int unsigned EXPIRY_QUIESCE_TIMEOUT = 200;
+
+// Request at the falling edge of a reference cycle, so every request meets
+// the same phase, and note the cycles of the first quiesce_req and sm_done
+task expiry_request(int unsigned p, output longint unsigned start, output longint unsigned rise,
+                    output longint unsigned done_at);
+  rise = 0;
+  done_at = 0;
+  for (int unsigned waited = 0; waited < 8 && !env.part_vif.phase_ref; waited++) begin
+    env.wait_cycles(1);
+  end
+  if (!env.part_vif.phase_ref) blh_top_log::error("phase_ref never came");
+  start = env.cycle();
+  env.sm.request(p);
+  for (int unsigned waited = 0; waited < 20_000 && done_at == 0; waited++) begin
+    if (rise == 0 && env.part_vif.quiesce_req[p]) rise = env.cycle();
+    if (env.sm.vif.done[p]) done_at = env.cycle();
+    if (done_at == 0) env.wait_cycles(1);
+  end
+endtask
+
+// Request a run whose fence misbehaves and check the result, the fault code
+// and the cycle of the end. With quiesce_ack stuck high, quiesce_req never
+// rises, and the wait is timed from the cycle in which it rose after the
+// same request with a fence that answers, request_to_rise cycles after it.
+task quiesce_expiry(blh_tb_handshake_knobs_t fence, int unsigned expected,
+                    longint unsigned request_to_rise, string what);
   blh_top_run run;
   blh_top_done_t done;
   blh_top_report_t report;
   blh_tb_part_knobs_t knobs;
   bit seen;
+  longint unsigned start;
+  longint unsigned rise;
+  longint unsigned done_at;
   int unsigned p = GENERIC_PART;
 
   run = generic_run(p, 1, 2, 2, 4, 0);
@@ -162,7 +190,7 @@ task quiesce_expiry(blh_tb_handshake_knobs_t fence, int unsigned expected, strin
   knobs.fence = fence;
   env.part_vif.knobs[p] = knobs;
   env.wait_cycles(8);
-  env.sm.request(p);
+  expiry_request(p, start, rise, done_at);
   env.wait_done(p, 20_000, done, seen);
   if (seen) blh_top_log::check({"sm_result with ", what}, done.result, expected);
   env.wait_report(p, 4000, report, seen);
@@ -170,6 +198,14 @@ task quiesce_expiry(blh_tb_handshake_knobs_t fence, int unsigned expected, strin
   else blh_top_log::check({"fault code with ", what}, report.code, expected);
   if (env.part_vif.clamp[p] || env.part_vif.reset_req[p] || env.part_vif.scan_en[p]) begin
     blh_top_log::error({"partition touched with ", what});
+  end
+
+  // Time the expiry from the port change of its wait
+  if (expected == MODEL_ACK_STUCK) begin
+    if (rise != 0) blh_top_log::error({"quiesce_req rose with ", what});
+    check_expiry(what, start + request_to_rise, done_at, EXPIRY_QUIESCE_TIMEOUT);
+  end else begin
+    check_expiry(what, rise, done_at, EXPIRY_QUIESCE_TIMEOUT);
   end
   env.disarm(p);
   knobs.fence = HANDSHAKE_DEFAULT;
@@ -182,16 +218,40 @@ endtask
 task quiesce_timeouts();
   blh_tb_handshake_knobs_t fence;
   blh_top_run run;
+  blh_top_done_t done;
+  bit seen;
+  longint unsigned start;
+  longint unsigned rise;
+  longint unsigned done_at;
+  longint unsigned request_to_rise;
   program_globals();
-  env.apb.write(blh_top_regs::QUIESCE_TIMEOUT, 200);
+  env.apb.write(blh_top_regs::QUIESCE_TIMEOUT, EXPIRY_QUIESCE_TIMEOUT);
+
+  // Time quiesce_req from the request with a fence that answers
+  run = generic_run(GENERIC_PART, 1, 2, 2, 4, 0);
+  run.compute();
+  env.program_config(run);
+  env.program_table(run);
+  env.arm(run);
+  expiry_request(GENERIC_PART, start, rise, done_at);
+  env.wait_done(GENERIC_PART, 20_000, done, seen);
+  if (seen)
+    blh_top_log::check("sm_result of the run that times quiesce_req", done.result,
+                       run.model.outcome(run.expected_crc));
+  env.wait_released(GENERIC_PART);
+  env.scoreboard.check_complete(GENERIC_PART);
+  env.disarm(GENERIC_PART);
+  if (rise == 0) blh_top_log::error("quiesce_req never rose with a fence that answers");
+  request_to_rise = (rise > start) ? rise - start : 0;
+  blh_top_log::info($sformatf("quiesce_req rises %0d cycles after the request", request_to_rise));
 
   fence = HANDSHAKE_DEFAULT;
   fence.never_rise = 1'b1;
-  quiesce_expiry(fence, MODEL_QUIESCE_TIMEOUT, "a quiesce_ack that never rises");
+  quiesce_expiry(fence, MODEL_QUIESCE_TIMEOUT, request_to_rise, "a quiesce_ack that never rises");
 
   fence = HANDSHAKE_DEFAULT;
   fence.stuck_high = 1'b1;
-  quiesce_expiry(fence, MODEL_ACK_STUCK, "a quiesce_ack stuck high");
+  quiesce_expiry(fence, MODEL_ACK_STUCK, request_to_rise, "a quiesce_ack stuck high");
 
   // The partition runs normally afterwards
   env.apb.write(blh_top_regs::QUIESCE_TIMEOUT, 32'hFFFF);
@@ -456,8 +516,9 @@ task abort_before_reset_request(int unsigned p);
 endtask
 
 // Run into a reset-done timeout with an abort offset cycles after reset_req
-// rose, or none when offset is negative; return the cycles to sm_done
-task abort_near_reset_expiry(int unsigned p, int offset, output int unsigned done_after);
+// rose, or none when offset is negative. The abort changes neither the
+// result nor the cycle of the expiry's sm_done.
+task abort_near_reset_expiry(int unsigned p, int offset);
   blh_top_run run = generic_run(p, 1, 1, 1, 2, 0);
   blh_tb_handshake_knobs_t reset = HANDSHAKE_DEFAULT;
   blh_top_done_t done;
@@ -466,7 +527,6 @@ task abort_near_reset_expiry(int unsigned p, int offset, output int unsigned don
   longint unsigned ended = 0;
   string what = (offset < 0) ? "a reset-done timeout" :
       $sformatf("a reset-done timeout with an abort %0d cycles after reset_req", offset);
-  done_after = 0;
   gap_program(run);
   reset.never_rise = 1'b1;
   gap_set_reset(p, reset);
@@ -490,8 +550,8 @@ task abort_near_reset_expiry(int unsigned p, int offset, output int unsigned don
       end
     end
   join
-  done_after = int'(ended - raised);
   gap_expect_end(p, MODEL_RESET_TIMEOUT, 1, what);
+  check_expiry(what, env.part_vif.reset_req[p] ? raised : 0, ended, GAP_RESET_TIMEOUT);
 
   // The faulted partition holds its outputs and gives no further end
   for (int unsigned waited = 0; waited < 60; waited++) begin
@@ -594,22 +654,20 @@ task abort_reset_hold();
   abort_before_reset_request(GENERIC_PART);
 endtask
 
-// Sweep the abort across the reset-done expiry. The timeout result is kept
-// whether the abort comes before or after it, and a recover afterwards ends
-// with RECOVERED.
+// Sweep the abort across the reset-done expiry, which the Timeouts rule
+// places in the cycle GAP_RESET_TIMEOUT - 1 after reset_req rises. The
+// timeout result is kept whether the abort comes before or after it, and a
+// recover afterwards ends with RECOVERED.
 task abort_reset_expiry();
   int unsigned p = GENERIC_PART;
-  int unsigned expiry;
-  int unsigned unused;
+  int expiry = int'(GAP_RESET_TIMEOUT) - 1;
   program_globals();
   env.apb.strict_waits = 0;
   env.apb.write(blh_top_regs::IRQ_ENABLE, 32'h1F);
   env.apb.write(blh_top_regs::RESET_TIMEOUT, GAP_RESET_TIMEOUT);
-  abort_near_reset_expiry(p, -1, expiry);
-  blh_top_log::info($sformatf("reset_req to sm_done with a timeout of %0d: %0d cycles",
-                              GAP_RESET_TIMEOUT, expiry));
-  for (int offset = int'(expiry) - 14; offset <= int'(expiry) + 1; offset++) begin
-    abort_near_reset_expiry(p, offset, unused);
+  abort_near_reset_expiry(p, -1);
+  for (int offset = expiry - 9; offset <= expiry + 6; offset++) begin
+    abort_near_reset_expiry(p, offset);
   end
   env.apb.write(blh_top_regs::RESET_TIMEOUT, 32'hFFFF);
 endtask

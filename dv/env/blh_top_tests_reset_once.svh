@@ -506,6 +506,13 @@ task once_reference(int unsigned kind, output longint offsets[$]);
     blh_top_log::info({what, ": out of service (1) and release wait (2) ", states});
   end
 
+  // Place an expiry's end by the Timeouts rule, from the port change that anchors it
+  if (kind inside {ONCE_QUIESCE, ONCE_RESET, ONCE_STUCK_AFTER}) begin
+    check_expiry(what, (anchor < 0) ? 0 : longint'(anchor),
+                 (offsets.size() == 0 || anchor < 0) ? 0 : longint'(anchor + offsets[0]),
+                 (kind == ONCE_RESET) ? ONCE_RESET_TIMEOUT : ONCE_QUIESCE_TIMEOUT);
+  end
+
   // Check the ends in their order, then their reports
   for (int unsigned i = 0; i < count; i++) begin
     if (!env.sm.take_done(p, done)) begin

@@ -9,9 +9,6 @@ task dispatch_run_ends(output bit handled);
   endcase
 endtask
 
-// Cycles from an end leaving the sequencer to sm_done, L in the specification
-localparam int unsigned ENDS_LATENCY = blh_pkg::FABRIC_ROUND_TRIP / 2 + blh_pkg::UNIT_PORT_STAGES
-    + 2;
 localparam int unsigned ENDS_REFUSED_COST = 101;
 localparam bit [31:0] ENDS_LOCK_KEY = 32'h4C4F_434B;
 
@@ -28,6 +25,7 @@ bit ends_watching;
 bit ends_touched;
 int unsigned ends_quiesce_rises;
 longint unsigned ends_scan_fall;
+longint unsigned ends_scan_en_fall;
 longint unsigned ends_reset_rise;
 longint unsigned ends_reset_done_rise;
 longint unsigned ends_reset_fall;
@@ -44,6 +42,7 @@ longint unsigned ends_done_cycles[$];
 // Note the last change of every exit signal and any departure from mission values
 task ends_watch(int unsigned p);
   bit scan_q = 0;
+  bit scan_en_q = 0;
   bit clamp_q = env.part_vif.clamp[p];
   bit reset_q = env.part_vif.reset_req[p];
   bit reset_done_q = env.part_vif.reset_done[p];
@@ -66,6 +65,7 @@ task ends_watch(int unsigned p);
     if (quiesce && !quiesce_q) ends_quiesce_rises++;
     if (!quiesce && quiesce_q) ends_quiesce_fall = now;
     if (!scan && scan_q) ends_scan_fall = now;
+    if (!env.part_vif.scan_en[p] && scan_en_q) ends_scan_en_fall = now;
     if (clamp && !clamp_q) ends_clamp_rise = now;
     if (!clamp && clamp_q) ends_clamp_fall = now;
     if (reset && !reset_q) ends_reset_rise = now;
@@ -74,6 +74,7 @@ task ends_watch(int unsigned p);
     if (!reset_done && reset_done_q) ends_reset_done_fall = now;
     if (env.sm.vif.done[p]) ends_done_cycles.push_back(now);
     scan_q = scan;
+    scan_en_q = env.part_vif.scan_en[p];
     clamp_q = clamp;
     reset_q = reset;
     reset_done_q = reset_done;
@@ -96,6 +97,7 @@ task ends_begin(int unsigned p, string what);
   env.apb.write(blh_top_regs::IRQ_STATUS, 32'h1F);
   env.apb.read_check(blh_top_regs::IRQ_STATUS, 0, 32'h3, {"IRQ_STATUS before ", what});
   ends_scan_fall = 0;
+  ends_scan_en_fall = 0;
   ends_reset_rise = 0;
   ends_reset_done_rise = 0;
   ends_reset_fall = 0;
@@ -847,6 +849,13 @@ endtask
 // ACK_STUCK
 // ---------------------------------------------------------------------------
 
+// Check the cycle of the expiry end that ends_watch saw as sm_done number index
+function void ends_check_expiry(string what, longint unsigned change, int unsigned index,
+                                int unsigned timeout);
+  longint unsigned done_at = (index < ends_done_cycles.size()) ? ends_done_cycles[index] : 0;
+  check_expiry(what, change, done_at, timeout);
+endfunction
+
 function void ends_stick_fence(int unsigned p, bit stuck);
   blh_tb_handshake_knobs_t fence = HANDSHAKE_DEFAULT;
   fence.never_fall = stuck;
@@ -874,7 +883,6 @@ endtask
 // once the acknowledge falls a run passes.
 task ends_ack_stuck_release(int unsigned p);
   blh_top_run run = generic_run(p, 1, 1, 1, 2, 0);
-  longint unsigned wait_length;
   string what = "a quiesce_ack that stays high after the release";
   gap_program(run);
   ends_begin(p, what);
@@ -886,23 +894,8 @@ task ends_ack_stuck_release(int unsigned p);
   env.disarm(p);
   ends_check_stuck_release(p, what);
 
-  // Time the release wait from the fall of quiesce_req to sm_done
-  if (ends_done_cycles.size() > 0 && ends_quiesce_fall != 0) begin
-    wait_length = ends_done_cycles[0] - ends_quiesce_fall;
-    blh_top_log::info($sformatf(
-                      "%s: sm_done %0d cycles after quiesce_req fell, timeout %0d, L %0d",
-                      what,
-                      wait_length,
-                      GAP_QUIESCE_TIMEOUT,
-                      ENDS_LATENCY
-                      ));
-    if (wait_length + 1 < GAP_QUIESCE_TIMEOUT + ENDS_LATENCY ||
-        wait_length > GAP_QUIESCE_TIMEOUT + ENDS_LATENCY + 4) begin
-      blh_top_log::error(
-          $sformatf(
-          "%s: the release wait ended %0d cycles after quiesce_req fell", what, wait_length));
-    end
-  end
+  // Time the release wait from the fall of quiesce_req
+  ends_check_expiry(what, ends_quiesce_fall, 0, GAP_QUIESCE_TIMEOUT);
 
   // Request again with the acknowledge still high
   ends_mark();
@@ -949,6 +942,7 @@ task ends_ack_stuck_abort(int unsigned p, bit in_release);
     env.scoreboard.note_abort(p);
     env.sm.abort(p);
     gap_expect_end(p, MODEL_ACK_STUCK, 1, what);
+    ends_check_expiry(what, ends_quiesce_fall, 0, GAP_QUIESCE_TIMEOUT);
   end
   ends_no_more(p, 20, what);
   ends_check_stuck_release(p, what);
@@ -981,6 +975,7 @@ task ends_ack_stuck_recover(int unsigned p);
   ends_stick_fence(p, 1);
   env.apb.write(blh_top_regs::CMD_RECOVER, 32'h1 << p);
   gap_expect_end(p, MODEL_ACK_STUCK, 1, what);
+  ends_check_expiry(what, ends_quiesce_fall, 1, GAP_QUIESCE_TIMEOUT);
   ends_no_more(p, 20, what);
   ends_check_stuck_release(p, what);
 
@@ -994,6 +989,8 @@ endtask
 // A reset_done that is high from before the exit's reset request. The wait
 // for it to fall expires with RESET_TIMEOUT and holds the partition faulted,
 // as the Timeouts table gives it, and a recover completes once it falls.
+// With reset_done low, reset_req would rise se_depth + 1 cycles after
+// scan_en falls, and the wait is timed from that cycle.
 task ends_reset_done_high(int unsigned p);
   blh_tb_handshake_knobs_t reset = HANDSHAKE_DEFAULT;
   blh_top_run run = generic_run(p, 1, 4, 4, 6, 0);
@@ -1009,6 +1006,8 @@ task ends_reset_done_high(int unsigned p);
   reset.stuck_high = 1'b1;
   gap_set_reset(p, reset);
   gap_expect_end(p, MODEL_RESET_TIMEOUT, 1, what);
+  ends_check_expiry(what, (ends_scan_en_fall == 0) ? 0 : ends_scan_en_fall + run.cfg.se_depth + 1,
+                    0, GAP_RESET_TIMEOUT);
   ends_no_more(p, 20, what);
   env.scoreboard.check_complete(p);
   ends_result(p, result);
