@@ -929,10 +929,11 @@ ACK_STUCK, as in a normal run.
 
 The end of an expiry leaves the sequencer in the cycle of the expiry, which
 is cycle t of `Run ends across a warm reset`_, and ``sm_done`` shows L cycles
-later. With s the first cycle in which the port shows the request change and
-T the timeout value, the wait expires in cycle s + T - 1 and ``sm_done`` is
-high in cycle s + T + L - 1. The examples are for the small build (L = 5),
-and the large build shows each ``sm_done`` one cycle later.
+later. With s the first cycle in which the port shows the request change
+(or would show it, for a wait before a request) and T the timeout value, the
+wait expires in cycle s + T - 1 and ``sm_done`` is high in cycle
+s + T + L - 1. The examples are for the small build (L = 5), and the large
+build shows each ``sm_done`` one cycle later.
 
 =============== ====================================== === ====== ===========
 Result          Wait, with its port change in cycle s  T   Expiry ``sm_done``
