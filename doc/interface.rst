@@ -918,7 +918,7 @@ Every wait of the partition sequencer has a timeout. The quiesce waits use
 ``QUIESCE_TIMEOUT`` and the reset waits use ``RESET_TIMEOUT``, counted in
 ``clk`` cycles from the start of the wait. A wait starts in the cycle before
 its request change shows at the port. A wait for an acknowledge to fall
-before its request starts in the cycle before the request would show if the
+before its request starts two cycles before the request would show if the
 acknowledge were low. The count is 0 in the first cycle of the wait, and a
 wait that is still open expires in the cycle in which the count reaches the
 timeout value, so a value of 0 expires in the first cycle. An acknowledge
@@ -927,22 +927,26 @@ seen in the same cycle as the expiry wins, and the sequence goes on. The
 expiry of the last wait of a recovery or of a recover command gives
 ACK_STUCK, as in a normal run.
 
-The end of an expiry leaves the sequencer in the cycle of the expiry, which
-is cycle t of `Run ends across a warm reset`_, and ``sm_done`` shows L cycles
-later. With s the first cycle in which the port shows the request change
-(or would show it, for a wait before a request) and T the timeout value, the
-wait expires in cycle s + T - 1 and ``sm_done`` is high in cycle
-s + T + L - 1. The examples are for the small build (L = 5), and the large
-build shows each ``sm_done`` one cycle later.
+The expiry is registered before its end is formed, so the end leaves the
+sequencer in the cycle after the expiry, which is cycle t of `Run ends
+across a warm reset`_, and ``sm_done`` shows L cycles later. With s the
+first cycle in which the port shows the request change (or would show it,
+for a wait before a request) and T the timeout value, ``sm_done`` is high
+in cycle s + T + L for a wait that opens with a request change and in
+cycle s + T + L - 1 for a wait before a request. The examples are for the
+small build (L = 5), and the large build shows each ``sm_done`` one cycle
+later.
 
 =============== ====================================== === ====== ===========
 Result          Wait, with its port change in cycle s  T   Expiry ``sm_done``
 =============== ====================================== === ====== ===========
-QUIESCE_TIMEOUT ``quiesce_req`` rises in cycle 100,    64  163    168
+QUIESCE_TIMEOUT ``quiesce_req`` rises in cycle 100,    64  163    169
                 ``quiesce_ack`` never rises
-ACK_STUCK       ``quiesce_req`` falls at release in    64  163    168
+ACK_STUCK       ``quiesce_req`` falls at release in    64  163    169
                 cycle 100, ``quiesce_ack`` stays high
-RESET_TIMEOUT   ``reset_req`` rises in cycle 100,      60  159    164
+ACK_STUCK       ``quiesce_ack`` high before the        64  161    168
+                request, which would show in cycle 100
+RESET_TIMEOUT   ``reset_req`` rises in cycle 100,      60  159    165
                 ``reset_done`` never rises
 =============== ====================================== === ====== ===========
 

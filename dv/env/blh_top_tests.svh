@@ -124,17 +124,21 @@ class blh_top_tests;
     return run;
   endfunction
 
-  // Cycle of sm_done for a wait that expires: the wait starts the cycle
-  // before its request change first shows at the port, expires timeout
-  // cycles later, and its end takes L cycles to sm_done
-  function longint unsigned expiry_done_cycle(longint unsigned change, int unsigned timeout);
-    return change - 1 + timeout + blh_pkg::FABRIC_ROUND_TRIP / 2 + blh_pkg::UNIT_PORT_STAGES + 2;
+  // Cycle of sm_done for a wait that expires. A wait that opens with a
+  // request change starts the cycle before the change shows, and one before
+  // its request two cycles before the request would show. The expiry comes
+  // timeout cycles after the start, and its end leaves the sequencer in the
+  // next cycle and takes L cycles to sm_done.
+  function longint unsigned expiry_done_cycle(longint unsigned change, int unsigned timeout,
+                                              bit before_request);
+    return change + timeout + blh_pkg::FABRIC_ROUND_TRIP / 2 + blh_pkg::UNIT_PORT_STAGES + 2 -
+        longint'(before_request);
   endfunction
 
   // Check that an expiry's sm_done came in the one cycle the rule gives
   function void check_expiry(string what, longint unsigned change, longint unsigned done_at,
-                             int unsigned timeout);
-    longint unsigned expected = expiry_done_cycle(change, timeout);
+                             int unsigned timeout, bit before_request = 0);
+    longint unsigned expected = expiry_done_cycle(change, timeout, before_request);
     if (change == 0 || done_at == 0) begin
       blh_top_log::error(
           $sformatf(

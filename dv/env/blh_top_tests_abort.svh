@@ -203,7 +203,7 @@ task quiesce_expiry(blh_tb_handshake_knobs_t fence, int unsigned expected,
   // Time the expiry from the port change of its wait
   if (expected == MODEL_ACK_STUCK) begin
     if (rise != 0) blh_top_log::error({"quiesce_req rose with ", what});
-    check_expiry(what, start + request_to_rise, done_at, EXPIRY_QUIESCE_TIMEOUT);
+    check_expiry(what, start + request_to_rise, done_at, EXPIRY_QUIESCE_TIMEOUT, 1);
   end else begin
     check_expiry(what, rise, done_at, EXPIRY_QUIESCE_TIMEOUT);
   end

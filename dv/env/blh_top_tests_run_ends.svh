@@ -851,9 +851,9 @@ endtask
 
 // Check the cycle of the expiry end that ends_watch saw as sm_done number index
 function void ends_check_expiry(string what, longint unsigned change, int unsigned index,
-                                int unsigned timeout);
+                                int unsigned timeout, bit before_request = 0);
   longint unsigned done_at = (index < ends_done_cycles.size()) ? ends_done_cycles[index] : 0;
-  check_expiry(what, change, done_at, timeout);
+  check_expiry(what, change, done_at, timeout, before_request);
 endfunction
 
 function void ends_stick_fence(int unsigned p, bit stuck);
@@ -1007,7 +1007,7 @@ task ends_reset_done_high(int unsigned p);
   gap_set_reset(p, reset);
   gap_expect_end(p, MODEL_RESET_TIMEOUT, 1, what);
   ends_check_expiry(what, (ends_scan_en_fall == 0) ? 0 : ends_scan_en_fall + run.cfg.se_depth + 1,
-                    0, GAP_RESET_TIMEOUT);
+                    0, GAP_RESET_TIMEOUT, 1);
   ends_no_more(p, 20, what);
   env.scoreboard.check_complete(p);
   ends_result(p, result);

@@ -467,14 +467,6 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
 
 ## Known issues
 
-- A timeout wait that opens with a request change at the port (`quiesce_req`
-  rising, `quiesce_req` falling at release, `reset_req` rising) ends one
-  cycle later than the Timeouts rule of the specification gives, with
-  `sm_done` T + L cycles after the port change rather than T + L - 1. The
-  waits before a request end on time. `quiesce_timeouts`, `abort_reset_expiry`,
-  `run_end_cancels`, `reset_end_once_faults` and `reset_end_once_cancels`
-  fail in both builds on that check alone, because the RTL has not been
-  fixed yet.
 - The small top has not been routed (`make pnr-small`). Its runs before the
   slices had fixed positions failed detailed placement in CTS after hold
   repair. The run on the RTL of commit `4cbaa35` passed CTS and global
