@@ -80,5 +80,6 @@ package blh_model_pkg;
   `include "blh_timing_model.svh"
   `include "blh_run_model.svh"
   `include "blh_sched_model.svh"
+  `include "blh_kept_end_model.svh"
 
 endpackage

@@ -928,6 +928,84 @@ module blh_model_tb;
     check(random_errors > 0, "stalled admission not detected");
   endtask
 
+  // Kept run end met by aborts, with the edges of a one-cycle pulse (H' 4)
+  // and L of 5: inputs taken from edge 7, the end leaves at edge 14 and
+  // shows at edge 19
+  task automatic test_kept_end();
+    blh_kept_end_model model;
+    $display("Kept run end and aborts");
+    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
+    check(model.first_taken_edge() == 7 && model.leave_edge() == 14 && model.kept_edge() == 19,
+          "edges of the kept end");
+    model.abort(7);
+    check(model.ends_due() == 1, "abort with nothing pending has no effect");
+    check(model.on_done(19, MODEL_PASS) == "", "kept end with the run's own result");
+    check(model.finish() == "", "nothing more due after a passing kept end");
+
+    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
+    model.abort(7);
+    check(model.on_done(19, MODEL_ABORTED) != "", "kept end with ABORTED caught");
+    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
+    check(model.on_done(18, MODEL_PASS) != "", "kept end on the wrong edge caught");
+    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
+    check(model.finish() != "", "missing kept end caught");
+    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
+    void'(model.on_done(19, MODEL_PASS));
+    check(model.on_done(24, MODEL_PASS) != "", "doubled end caught");
+
+    model = new(4, 5, MODEL_FAIL, 1, 1, MODEL_CRC);
+    model.request(7);
+    model.abort(7);
+    check(model.ends_due() == 1, "abort in the request's cycle drops it");
+    check(model.on_done(19, MODEL_FAIL) == "", "failing kept end");
+    check(model.on_report(MODEL_FAIL, 0) != "", "report with the wrong interval caught");
+
+    model = new(4, 5, MODEL_FAIL, 1, 1, MODEL_CRC);
+    model.request(7);
+    model.abort(5);
+    check(model.request_pending(), "lost abort leaves the request pending behind the report");
+    model.abort(30);
+    check(model.ends_due() == 2, "a later abort cancels the pending request");
+    check(model.on_done(19, MODEL_FAIL) == "", "failing kept end before the cancel");
+    check(model.on_done(31, MODEL_ABORTED) == "", "cancel after the kept end");
+    check(model.on_report(MODEL_FAIL, 1) == "", "kept end's report");
+    check(model.finish() == "", "nothing more due after the cancel");
+
+    model = new(4, 5, MODEL_FAIL, 1, 1, MODEL_CRC);
+    model.request(7);
+    model.abort(8);
+    check(model.on_done(12, MODEL_ABORTED) == "", "cancel ahead of the kept end");
+    check(model.on_report(MODEL_ABORTED, 0) != "", "report for a cancel caught");
+
+    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
+    model.request(7);
+    model.abort(6);
+    check(model.on_done(19, MODEL_PASS) == "", "kept end ahead of the admitted request");
+    check(model.on_done(19 + 20, MODEL_CRC) == "", "admitted request ends after the kept end");
+    check(model.finish() != "", "missing report of the admitted request caught");
+    check(model.on_report(MODEL_CRC, 0) == "" && model.finish() == "", "CRC report");
+    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
+    model.request(7);
+    check(model.on_done(17, MODEL_CRC) != "", "admission before the kept end caught");
+
+    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
+    model.request(7);
+    model.abort(12);
+    check(model.ends_due() == 2 && model.request_state == blh_kept_end_model::REQUEST_CANCELLED,
+          "abort acting before the end leaves cancels");
+    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
+    model.request(7);
+    model.abort(13);
+    check(model.ends_due() == 2 && model.request_state == blh_kept_end_model::REQUEST_OPEN,
+          "later abort may meet the admitted request");
+
+    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
+    check(model.on_status(4, 0) == "", "STATUS before the internal reset is free");
+    check(model.on_status(15, 0) != "", "bit 4 clear before the end was sent caught");
+    check(model.on_status(16, 0) == "", "bit 4 clear after the end was sent");
+    check(model.on_status(18, 1) != "", "bit 4 set again caught");
+  endtask
+
   initial begin
     $display("Reference model self-test, %0d chains, %0d lanes, %0d domains", CHAINS, LANES,
              DOMAINS);
@@ -944,6 +1022,7 @@ module blh_model_tb;
     test_run_ate();
     test_scheduler();
     test_scheduler_traffic();
+    test_kept_end();
     if (errors == 0) begin
       $display("PASS: %0d checks", checks);
       $finish;
