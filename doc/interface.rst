@@ -232,6 +232,15 @@ sent, or that meets its resent copy on the way, keeps it again by the same
 rules. ``por_n`` discards a kept end. Until the kept end has been sent, bit
 4 of the partition's ``STATUS`` reads 1 and no run is admitted to it.
 
+An abort of the partition before its kept end has been sent, on
+``sm_abort[p]`` or through ``CMD_ABORT`` bit ``p``, leaves the kept end
+alone. The kept end is still sent once with the run's own result, and its
+fault report follows as for any end. A request for the partition that is
+pending at that time waits for the kept end, and the abort cancels it as it
+cancels any pending request, with ``sm_done`` ABORTED and no fault report.
+The cancellation and the kept end can come in either order. Otherwise the
+abort has no effect.
+
 Slices and the round trip
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
