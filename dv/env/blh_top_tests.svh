@@ -81,6 +81,7 @@ class blh_top_tests;
         if (!handled) dispatch_access_window(handled);
         if (!handled) dispatch_reset_once(handled);
         if (!handled) dispatch_run_ends(handled);
+        if (!handled) dispatch_kept_abort(handled);
         if (!handled) blh_top_log::error($sformatf("no test named %s", name));
       end
     endcase
@@ -323,4 +324,5 @@ class blh_top_tests;
   `include "blh_top_tests_access_window.svh"
   `include "blh_top_tests_reset_once.svh"
   `include "blh_top_tests_run_ends.svh"
+  `include "blh_top_tests_kept_abort.svh"
 endclass

@@ -19,7 +19,8 @@ TOP_TESTS_SCHED := request_meets source_priorities budget_held dr16_budget_spaci
 TOP_TESTS_TAP := tap_regs tap_trst_stop tap_openocd tap_pause
 TOP_TESTS_ACCESS := apb_tap_same_cycle access_window_same_cycle access_window_rmw_snapshot \
 	access_window_midrun access_window_warm_reset access_window_reset_values access_window_lock_rmw
-TOP_TESTS_RESET_ONCE := reset_end_once reset_end_once_faults reset_end_once_cancels reset_warm_pulses
+TOP_TESTS_RESET_ONCE := reset_end_once reset_end_once_faults reset_end_once_cancels reset_warm_pulses \
+	reset_kept_end_abort
 TOP_TESTS := $(TOP_TESTS_BIST) $(TOP_TESTS_CLOCK) $(TOP_TESTS_DEPTH) $(TOP_TESTS_ATE) \
 	$(TOP_TESTS_DIAG) $(TOP_TESTS_RESULTS) $(TOP_TESTS_RANDOM) $(TOP_TESTS_RESET) \
 	$(TOP_TESTS_ABORT) $(TOP_TESTS_SCHED) $(TOP_TESTS_TAP) $(TOP_TESTS_ACCESS) \
