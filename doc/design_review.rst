@@ -59,7 +59,7 @@ shadow window RAM added DR-20 and DR-21.
      - Every partition-facing output sits in the ``por_n`` guard. A warm
        reset freezes it and forces ``cg_en`` off for an out-of-service
        partition whose clamp is high. Recovery resumes the handshakes from the frozen state.
-     - ``warm_reset_states`` in ``make test-slice`` (every sequencer state and handshake phase) and the warm-reset sweep of ``make test-part-seq``. At the top level in both builds, ``reset_warm`` asserts ``rst_n`` with partitions in the capture window, mid-shift, the quiesce wait, recovery, a diagnosis rerun and the ``reset_done`` fall, while APB and TAP are busy. ``reset_warm_short``, ``reset_warm_snapshot``, ``reset_por`` and ``reset_trst`` cover a one-cycle ``rst_n``, ``rst_n`` during a snapshot, and each other reset alone. ``reset_warm_done`` asserts ``rst_n`` at every cycle from 20 before to 3 after a run's ``sm_done`` and checks that the run ends exactly once, with its own result or with RECOVERED. ``reset_end_sweep`` in ``make test-slice`` (both builds) asserts the internal reset at every cycle from a round trip before to a round trip plus eight after a run end leaves the sequencer, for every end the slice gives, with a one-cycle and a five-cycle reset, and checks that the end reaches ``sm_done`` exactly once or is dropped as the specification gives. ``reset_end_once`` and ``reset_end_once_faults`` in ``make test-top`` (both builds) do the same at the top level for PASS, FAIL, ABORTED, BUDGET, QUIESCE_TIMEOUT, RESET_TIMEOUT, RECOVERED, CRC and CONFIG ends, with a one-cycle and a twelve-cycle ``rst_n``. They place the internal reset from a port event of a reference run and the latency L from the sequencer to ``sm_done``, and check each end's one outcome, its ``sm_done`` cycle, its fault report and ``RESULT``. ``reset_warm_sm_edges`` in ``make test-top`` (both builds) raises ``sm_abort`` of a partition in mid-shift, and ``sm_test_req`` of an idle one, at each edge from three before to six after the fall and the rise of ``rst_n``, and checks the one outcome that the specification gives, the fault report and the wait states of an APB access in the first cycle after the reset. In every top-level test the safety-manager agent counts each ``sm_done`` and fault report against the requests and runs open for its partition, and fails on a second end or report, on a run or required report that never comes, and on a result code that the specification does not give. ``random_traffic`` (both builds, seeds 1 to 4 and 8) asserts ``rst_n``, ``por_n`` and ``trst_n`` once each, alone, at a random moment of its traffic, reads over APB and TAP in the first cycle after each release, and follows every partition out of service to its RECOVERED end and report.
+     - ``warm_reset_states`` in ``make test-slice`` (every sequencer state and handshake phase) and the warm-reset sweep of ``make test-part-seq``. At the top level in both builds, ``reset_warm`` asserts ``rst_n`` with partitions in the capture window, mid-shift, the quiesce wait, recovery, a diagnosis rerun and the ``reset_done`` fall, while APB and TAP are busy. ``reset_warm_short``, ``reset_warm_snapshot``, ``reset_por`` and ``reset_trst`` cover a one-cycle ``rst_n``, ``rst_n`` during a snapshot, and each other reset alone. ``reset_warm_done`` asserts ``rst_n`` at every cycle from 20 before to 3 after a run's ``sm_done`` and checks that the run ends exactly once, with its own result or with RECOVERED. ``reset_end_sweep`` in ``make test-slice`` (both builds) asserts the internal reset at every cycle from a round trip before to a round trip plus eight after a run end leaves the sequencer, for every end the slice gives, with a one-cycle and a five-cycle reset, and checks that the end reaches ``sm_done`` exactly once or is dropped as the specification gives. ``reset_end_once`` and ``reset_end_once_faults`` in ``make test-top`` (both builds) do the same at the top level for PASS, FAIL, ABORTED, BUDGET, QUIESCE_TIMEOUT, RESET_TIMEOUT, RECOVERED, CRC and CONFIG ends, with a one-cycle and a twelve-cycle ``rst_n``. They place the internal reset from a port event of a reference run and the latency L from the sequencer to ``sm_done``, and check each end's one outcome, its ``sm_done`` cycle, its fault report and ``RESULT``. ``reset_warm_sm_edges`` in ``make test-top`` (both builds) raises ``sm_abort`` of a partition in mid-shift, and ``sm_test_req`` of an idle one, at each edge from three before to six after the fall and the rise of ``rst_n``, and checks the one outcome that the specification gives, the fault report and the wait states of an APB access in the first cycle after the reset. ``reset_kept_end_abort`` in ``make test-top`` (both builds) keeps a passing or failing run's end in its release wait with a one-cycle and a twelve-cycle ``rst_n``, and raises ``sm_abort``, or sets up a ``CMD_ABORT`` write, at each edge from the first of the reset until eight after the kept end's ``sm_done``, with and without a request pending behind it. It checks every ``sm_done``, fault report and ``STATUS`` bit 4 against the reference model. In every top-level test the safety-manager agent counts each ``sm_done`` and fault report against the requests and runs open for its partition, and fails on a second end or report, on a run or required report that never comes, and on a result code that the specification does not give. ``random_traffic`` (both builds, seeds 1 to 4 and 8) asserts ``rst_n``, ``por_n`` and ``trst_n`` once each, alone, at a random moment of its traffic, reads over APB and TAP in the first cycle after each release, and follows every partition out of service to its RECOVERED end and report.
    * - DR-06
      - A reset-done timeout left a partition faulted, and a warm reset erased
        that. Recovery waited for ever, nothing reported it, and a new run was
