@@ -156,6 +156,7 @@ task kept_point(blh_top_run run, int unsigned variant, bit software, int width, 
   int unsigned ends_due;
   bit [31:0] word;
   blh_top_report_t report;
+  string seen = "";
   string what = $sformatf(
       "%s, rst_n of %0d cycles, %s at edge %0d",
       kept_variant_name(
@@ -266,6 +267,10 @@ task kept_point(blh_top_run run, int unsigned variant, bit software, int width, 
                        "%s: %0d sm_done, expected %0d", what, kept_done_cycles.size(), ends_due));
   end
   foreach (kept_done_cycles[i]) begin
+    seen = {
+      seen,
+      $sformatf(" sm_done %0d at edge %0d", kept_done_results[i], kept_edge_of(kept_done_cycles[i]))
+    };
     kept_model_check(what, kept_model.on_done(
                      kept_edge_of(kept_done_cycles[i]), kept_done_results[i]));
   end
@@ -276,8 +281,10 @@ task kept_point(blh_top_run run, int unsigned variant, bit software, int width, 
   while (env.sm.take_report(
       p, report
   )) begin
+    seen = {seen, $sformatf(", report %0d", report.code)};
     kept_model_check(what, kept_model.on_report(report.code, report.interval));
   end
+  blh_top_log::info({what, ": seen", seen});
   foreach (kept_status_edges[i]) begin
     kept_model_check(what, kept_model.on_status(kept_status_edges[i], kept_status_values[i]));
   end

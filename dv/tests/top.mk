@@ -64,7 +64,8 @@ top_sample_pkg = dv/models/sample/blh_tb_sample_pkg.sv
 # Tests that run longest, started first so that no core waits for them at the end
 TOP_LONG ?= random_traffic_s1 random_traffic_s2 random_traffic_s3 random_traffic_s4 random_traffic_s8 \
 	invariants_random diag_log_full abort_sweep reset_warm_done request_meets \
-	dr16_budget_spacing abort_exit_sweep abort_reset_expiry dr16_recover_admit diag_multi
+	dr16_budget_spacing abort_exit_sweep abort_reset_expiry dr16_recover_admit diag_multi \
+	reset_kept_end_abort
 top_ordered = $(foreach test,$(TOP_LONG),$(filter $(test),$(TOP_TEST))) $(filter-out $(TOP_LONG),$(TOP_TEST))
 
 # Runs of the large build first, because each run there takes longer
