@@ -4,7 +4,12 @@
   logic core_rst_n;
   logic core_por_n;
 
-  blh_reset_ctrl u_reset_ctrl (
+  // Sequence the warm reset as the top level does. Unlike the slice proofs'
+  // instance, this one drives core_por_n for the central units.
+  blh_reset_ctrl #(
+      .FREEZE_LEAD (RESET_FREEZE_LEAD),
+      .FREEZE_TRAIL(RESET_FREEZE_TRAIL)
+  ) u_reset_ctrl (
       .clk         (clk),
       .por_n       (por_n),
       .rst_n       (rst_n),
