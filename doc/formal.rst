@@ -89,7 +89,8 @@ their common port lists inside their port declarations.
      - Access, the APB master rules and the table credits
      - apb, access_snapshot
    * - ``blh_formal_reset_ctrl.svh``
-     - ``blh_reset_ctrl`` with its default margins
+     - ``blh_reset_ctrl`` with the top level's freeze margins, driving
+       ``core_por_n`` for the central units
      - apb, access_snapshot, tap_bridge
    * - ``blh_formal_apb_master.sv``
      - APB4 master rules
@@ -147,8 +148,9 @@ Every task passed in the last full run of ``make formal FORMAL_JOBS=2``,
 which took 195 s of wall time while other jobs loaded the machine. The
 ``pat_drain`` harness was run alone with ``make formal FORMAL_HARNESS=pat_drain
 FORMAL_JOBS=2``, and so was ``abort_slice`` after its kept-end property was
-added. The ``access_snapshot`` and ``apb`` harnesses were run again after the
-windows moved into the shadow window RAM, one task at a time.
+added. The ``access_snapshot``, ``apb`` and ``tap_bridge`` harnesses were run
+again with ``FORMAL_JOBS=1``, one harness at a time, after their reset
+controller took the top level's freeze margins.
 
 ================ =========== ===== ====== ========
 Harness          Task        Depth Result Time
@@ -157,10 +159,10 @@ abort_bound      prove       -     PASS   8 s
 abort_bound      cover       40    PASS   3 s
 abort_slice      prove       -     PASS   65 s
 abort_slice      cover       40    PASS   40 s
-access_snapshot  prove       4     PASS   24 s
-access_snapshot  cover       30    PASS   280 s
-apb              prove       6     PASS   14 s
-apb              cover       30    PASS   26 s
+access_snapshot  prove       4     PASS   19 s
+access_snapshot  cover       30    PASS   211 s
+apb              prove       6     PASS   7 s
+apb              cover       30    PASS   15 s
 fail_log         prove       4     PASS   2 s
 fail_log         cover       40    PASS   2 s
 fifo             prove       3     PASS   1 s
@@ -176,8 +178,8 @@ rr_arb           prove       2     PASS   1 s
 rr_arb           cover       24    PASS   1 s
 sched_budget     prove       6     PASS   90 s
 sched_budget     cover       30    PASS   22 s
-tap_bridge       prove       24    PASS   2 s
-tap_bridge       cover       80    PASS   6 s
+tap_bridge       prove       24    PASS   4 s
+tap_bridge       cover       80    PASS   8 s
 ================ =========== ===== ====== ========
 
 The properties of the partition harnesses are listed below. The central-unit
