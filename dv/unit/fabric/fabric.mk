@@ -1,6 +1,6 @@
 # Slice fabric unit test, both builds
 
-include dv/coverage/coverage.mk
+include dv/unit/unit.mk
 
 FABRIC_BUILDS := small large
 FABRIC_SEED ?= 1
@@ -25,16 +25,4 @@ FABRIC_SRC = rtl/blh_pkg.sv \
 test-fabric: $(addprefix test-fabric-,$(FABRIC_BUILDS))
 
 $(addprefix test-fabric-,$(FABRIC_BUILDS)): test-fabric-%:
-	@echo "[fabric] building the $* testbench"
-	@mkdir -p $(FABRIC_OUT)/$*
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique --build-jobs 2 -j 2 $(COVERAGE_FLAGS) $(SIM_FLAGS) $(sim_make_flags) \
-	  --top-module blh_fabric_tb --Mdir $(FABRIC_OUT)/$*/obj -o sim \
-	  rtl/build/$*/blh_build_pkg.sv $(FABRIC_SRC) $(COVERAGE_SOURCES) > $(FABRIC_OUT)/$*/build.log 2>&1 \
-	  || { tail -n 30 $(FABRIC_OUT)/$*/build.log; exit 1; }
-	@echo "[fabric] running the $* testbench, seed $(FABRIC_SEED)"
-	rm -f $(FABRIC_OUT)/$*/coverage.dat
-	$(FABRIC_OUT)/$*/obj/sim +verilator+seed+$(FABRIC_SEED) +verilator+rand+reset+2 \
-	  $(call coverage_file,$(FABRIC_OUT)/$*/coverage.dat) \
-	  | tee $(FABRIC_OUT)/$*/run.log
-	@grep -q '^PASS' $(FABRIC_OUT)/$*/run.log
+	$(call unit_tb_recipe,fabric,$(FABRIC_OUT),blh_fabric_tb,$(FABRIC_SRC),$(FABRIC_SEED))
