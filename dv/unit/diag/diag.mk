@@ -1,6 +1,6 @@
 # Diag unit test, both builds
 
-include dv/coverage/coverage.mk
+include dv/unit/unit.mk
 
 DIAG_BUILD_DIR ?= build/sched/diag
 DIAG_SEED ?= 1
@@ -37,33 +37,25 @@ DIAG_RECORD_FLAGS = --binary --timing --assert -Wall -Wno-lint -Wno-style \
 
 test-diag: $(addprefix test-diag-,$(DIAG_BUILDS)) $(addprefix test-diag-record-,$(DIAG_BUILDS))
 
+# Run a diag testbench and look for its own PASS line
+define diag_run
+@echo "== run $(1) ($*)"
+@rm -f $(<D)/coverage.dat; \
+  $< +seed=$(DIAG_SEED) $(call coverage_file,$(<D)/coverage.dat) > $(<D)/run.log 2>&1; \
+  status=$$?; cat $(<D)/run.log; \
+  test $$status -eq 0 && grep -q '^PASS: $(1)' $(<D)/run.log
+endef
+
 $(DIAG_BUILD_DIR)/record-%/Vblh_diag_record_tb: $(DIAG_RECORD_RTL) dv/unit/diag/blh_diag_record_tb.sv rtl/build/%/blh_build_pkg.sv \
 		$(COVERAGE_SOURCES)
-	@echo "== build diag record path test ($*)"
-	@mkdir -p $(DIAG_BUILD_DIR)/record-$*
-	$(DIAG_VERILATOR) $(DIAG_RECORD_FLAGS) $(COVERAGE_FLAGS) $(SIM_FLAGS) $(sim_make_flags) --Mdir $(DIAG_BUILD_DIR)/record-$* \
-		rtl/build/$*/blh_build_pkg.sv $(DIAG_RECORD_RTL) dv/unit/diag/blh_diag_record_tb.sv \
-		$(COVERAGE_SOURCES)
+	$(call unit_build,diag record path test,$(DIAG_VERILATOR) $(DIAG_RECORD_FLAGS),$(sim_make_flags),$(DIAG_RECORD_RTL) dv/unit/diag/blh_diag_record_tb.sv)
 
 test-diag-record-%: $(DIAG_BUILD_DIR)/record-%/Vblh_diag_record_tb
-	@echo "== run diag record path test ($*)"
-	@rm -f $(DIAG_BUILD_DIR)/record-$*/coverage.dat; \
-		$< +seed=$(DIAG_SEED) $(call coverage_file,$(DIAG_BUILD_DIR)/record-$*/coverage.dat) \
-		> $(DIAG_BUILD_DIR)/record-$*/run.log 2>&1; \
-		status=$$?; cat $(DIAG_BUILD_DIR)/record-$*/run.log; \
-		test $$status -eq 0 && grep -q '^PASS: diag record path test' $(DIAG_BUILD_DIR)/record-$*/run.log
+	$(call diag_run,diag record path test)
 
 $(DIAG_BUILD_DIR)/%/Vblh_diag_tb: $(DIAG_RTL) $(DIAG_TB) dv/unit/diag/blh_diag_env.svh rtl/build/%/blh_build_pkg.sv \
 		$(COVERAGE_SOURCES)
-	@echo "== build diag unit test ($*)"
-	@mkdir -p $(DIAG_BUILD_DIR)/$*
-	$(DIAG_VERILATOR) $(DIAG_FLAGS) $(COVERAGE_FLAGS) $(SIM_FLAGS) $(sim_make_flags) --Mdir $(DIAG_BUILD_DIR)/$* \
-		rtl/build/$*/blh_build_pkg.sv $(DIAG_RTL) $(DIAG_TB) $(COVERAGE_SOURCES)
+	$(call unit_build,diag unit test,$(DIAG_VERILATOR) $(DIAG_FLAGS),$(sim_make_flags),$(DIAG_RTL) $(DIAG_TB))
 
 test-diag-%: $(DIAG_BUILD_DIR)/%/Vblh_diag_tb
-	@echo "== run diag unit test ($*)"
-	@rm -f $(DIAG_BUILD_DIR)/$*/coverage.dat; \
-		$< +seed=$(DIAG_SEED) $(call coverage_file,$(DIAG_BUILD_DIR)/$*/coverage.dat) \
-		> $(DIAG_BUILD_DIR)/$*/run.log 2>&1; \
-		status=$$?; cat $(DIAG_BUILD_DIR)/$*/run.log; \
-		test $$status -eq 0 && grep -q '^PASS: diag unit test' $(DIAG_BUILD_DIR)/$*/run.log
+	$(call diag_run,diag unit test)

@@ -1,6 +1,6 @@
 # Scheduler unit test, both builds
 
-include dv/coverage/coverage.mk
+include dv/unit/unit.mk
 
 SCHED_BUILD_DIR ?= build/sched
 # Seeds run in each build, or the one given as SCHED_SEED
@@ -45,11 +45,7 @@ test-sched: $(addprefix test-sched-,$(SCHED_BUILDS))
 
 $(SCHED_BUILD_DIR)/%/Vblh_sched_tb: $(SCHED_RTL) $(SCHED_TB_DEPS) rtl/build/%/blh_build_pkg.sv \
 		$(COVERAGE_SOURCES)
-	@echo "== build scheduler unit test ($*)"
-	@mkdir -p $(SCHED_BUILD_DIR)/$*
-	$(SCHED_VERILATOR) $(SCHED_FLAGS) $(COVERAGE_FLAGS) $(SIM_FLAGS) \
-		$(call sim_make_flags_at,$(SCHED_OPT)) --Mdir $(SCHED_BUILD_DIR)/$* \
-		rtl/build/$*/blh_build_pkg.sv $(SCHED_RTL) $(SCHED_TB) $(COVERAGE_SOURCES)
+	$(call unit_build,scheduler unit test,$(SCHED_VERILATOR) $(SCHED_FLAGS),$(call sim_make_flags_at,$(SCHED_OPT)),$(SCHED_RTL) $(SCHED_TB))
 
 test-sched-%: $(SCHED_BUILD_DIR)/%/Vblh_sched_tb
 	@for seed in $(SCHED_SEEDS); do \
