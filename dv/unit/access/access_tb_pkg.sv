@@ -690,29 +690,6 @@ package access_tb_pkg;
       status = shifted[49:0];
     endtask
 
-    // Start one access and pulse trst_n a given time after the update edge
-    task automatic regacc_update_cut(bit [1:0] op, bit [15:0] addr, bit [31:0] data,
-                                     realtime delay);
-      bit [49:0] shift_value;
-      bit unused_tdo;
-      shift_value = {data, addr, op};
-      clock(1, 0, unused_tdo);
-      clock(0, 0, unused_tdo);
-      clock(0, 0, unused_tdo);
-      for (int index = 0; index < 50; index++) begin
-        clock(index == 49, shift_value[index], unused_tdo);
-      end
-      clock(1, 0, unused_tdo);
-      vif.tms = 0;
-      #(half_period);
-      vif.tck = 1;
-      #(delay);
-      vif.trst_n = 0;
-      #(half_period);
-      vif.tck = 0;
-      vif.trst_n = 1;
-    endtask
-
     // Shift one access and stop in Update-DR, the next rising edge sends it
     task automatic regacc_hold_update(bit [1:0] op, bit [15:0] addr, bit [31:0] data);
       bit [49:0] shift_value;
@@ -725,6 +702,20 @@ package access_tb_pkg;
         clock(index == 49, shift_value[index], unused_tdo);
       end
       clock(1, 0, unused_tdo);
+    endtask
+
+    // Start one access and pulse trst_n a given time after the update edge
+    task automatic regacc_update_cut(bit [1:0] op, bit [15:0] addr, bit [31:0] data,
+                                     realtime delay);
+      regacc_hold_update(op, addr, data);
+      vif.tms = 0;
+      #(half_period);
+      vif.tck = 1;
+      #(delay);
+      vif.trst_n = 0;
+      #(half_period);
+      vif.tck = 0;
+      vif.trst_n = 1;
     endtask
 
     // Poll the status until the access is done
