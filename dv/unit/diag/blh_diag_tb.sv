@@ -128,9 +128,10 @@ module blh_diag_tb;
     repeat (count) @(posedge clk);
   endtask
 
-  task automatic reset_all();
+  // Reset the core, and everything else as well for a power-on reset
+  task automatic apply_reset(bit power_on);
     running = 0;
-    vif.por_n <= 1'b0;
+    if (power_on) vif.por_n <= 1'b0;
     vif.rst_n <= 1'b0;
     vif.record <= '0;
     vif.sched_end <= '0;
@@ -138,7 +139,8 @@ module blh_diag_tb;
     vif.log_pop <= 1'b0;
     vif.irq_clear <= '0;
     cycles(4);
-    env.clear();
+    if (power_on) env.clear();
+    else env.clear_warm();
     for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
       if (env.slices[p].rerun == diag_slice::RERUN_WANTED) begin
         env.slices[p].abandoned++;
@@ -147,31 +149,7 @@ module blh_diag_tb;
       env.slices[p].rerun  = diag_slice::RERUN_NONE;
       env.slices[p].status = '0;
     end
-    vif.por_n <= 1'b1;
-    vif.rst_n <= 1'b1;
-    cycles(FABRIC_STAGES + 2);
-    running = 1;
-  endtask
-
-  // Warm reset alone, with por_n high
-  task automatic warm_reset();
-    running = 0;
-    vif.rst_n <= 1'b0;
-    vif.record <= '0;
-    vif.sched_end <= '0;
-    vif.fault_ready <= 1'b0;
-    vif.log_pop <= 1'b0;
-    vif.irq_clear <= '0;
-    cycles(4);
-    env.clear_warm();
-    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
-      if (env.slices[p].rerun == diag_slice::RERUN_WANTED) begin
-        env.slices[p].abandoned++;
-      end
-      env.slices[p].outbox.delete();
-      env.slices[p].rerun  = diag_slice::RERUN_NONE;
-      env.slices[p].status = '0;
-    end
+    if (power_on) vif.por_n <= 1'b1;
     vif.rst_n <= 1'b1;
     cycles(FABRIC_STAGES + 2);
     running = 1;
@@ -231,7 +209,7 @@ module blh_diag_tb;
     env = new(vif, mon);
     irq_errors = 0;
     vif.irq_enable = '1;
-    reset_all();
+    apply_reset(1);
 
     $display("[%0d] random traffic", env.cycle);
     cycles(20000);
@@ -268,7 +246,7 @@ module blh_diag_tb;
     env.knobs.record_percent = 25;
     env.knobs.pop_percent = 10;
     cycles(3000);
-    reset_all();
+    apply_reset(1);
     env.knobs.record_percent = 5;
     env.knobs.pop_percent = 40;
     cycles(3000);
@@ -282,7 +260,7 @@ module blh_diag_tb;
     if ($countones(env.report_expected) < 2) begin
       env.fail("fewer than two fault reports were waiting at the warm reset");
     end
-    warm_reset();
+    apply_reset(0);
     cycles(200);
     env.knobs.fault_ready_percent = 20;
     env.knobs.end_percent = 1;
