@@ -694,9 +694,11 @@ module blh_model_tb;
       for (int unsigned p = 0; p < parts; p++) if (running[p] && !held[p]) unheld += run_cost[p];
     endfunction
 
-    // Print a model error; under a mutation print the first few as catches
+    // Count and print a model error; under a mutation print the first few as catches
     int unsigned caught;
-    function void note(string error);
+    function void note(string error, ref int unsigned errors);
+      if (error == "") return;
+      errors++;
       if (mutation == 0) $display("ERROR: %s", error);
       else if (caught++ < 2) $display("  caught: %s", error);
     endfunction
@@ -705,7 +707,6 @@ module blh_model_tb;
     function void step(blh_sched_model model, ref int unsigned errors, ref int unsigned events);
       stub_input_t inputs[$];
       int best;
-      string error;
       if (pipe.exists(now)) begin
         inputs = pipe[now];
         pipe.delete(now);
@@ -726,12 +727,8 @@ module blh_model_tb;
             if (running[p]) abort_due[p] = 1;
             else if (pending[p]) begin
               pending[p] = 0;
-              error = model.on_end(p, 2, 0);
+              note(model.on_end(p, 2, 0), errors);
               events++;
-              if (error != "") begin
-                errors++;
-                note(error);
-              end
             end
           end
           default: budget = inputs[i].value;
@@ -750,12 +747,8 @@ module blh_model_tb;
           admitted = 0;
         end
         if (result != 99) begin
-          error = model.on_end(p, result, admitted);
+          note(model.on_end(p, result, admitted), errors);
           events++;
-          if (error != "") begin
-            errors++;
-            note(error);
-          end
           if (admitted) begin
             running[p] = 0;
             held[p] = 0;
@@ -773,11 +766,7 @@ module blh_model_tb;
       for (int unsigned p = 0; p < parts; p++) begin
         if (running[p] && held[p] && !stopped[p] && $urandom % 3 == 0) begin
           stopped[p] = 1;
-          error = model.on_stopped(p);
-          if (error != "") begin
-            errors++;
-            note(error);
-          end
+          note(model.on_stopped(p), errors);
         end
       end
 
@@ -789,12 +778,8 @@ module blh_model_tb;
         end
         held[best] = 1;
         stopped[best] = 0;
-        error = model.on_hold(best);
+        note(model.on_hold(best), errors);
         events++;
-        if (error != "") begin
-          errors++;
-          note(error);
-        end
       end
       if (budget >= enforced || counted() <= budget) enforced = budget;
 
@@ -809,12 +794,8 @@ module blh_model_tb;
             (!stopped[best] && unheld() + run_cost[best] <= budget)) begin
           held[best] = 0;
           stopped[best] = 0;
-          error = model.on_resume(best);
+          note(model.on_resume(best), errors);
           events++;
-          if (error != "") begin
-            errors++;
-            note(error);
-          end
         end
         return;
       end
@@ -827,17 +808,13 @@ module blh_model_tb;
         end
       end
       if (best >= 0 && (counted() + cost[best] <= enforced || mutation == 2)) begin
-        pending[best] = 0;
-        running[best] = 1;
-        run_cost[best] = cost[best];
+        pending[best]   = 0;
+        running[best]   = 1;
+        run_cost[best]  = cost[best];
         run_class[best] = pending_class[best];
-        run_left[best] = 5 + $urandom % 40;
-        error = model.on_admit(best);
+        run_left[best]  = 5 + $urandom % 40;
+        note(model.on_admit(best), errors);
         events++;
-        if (error != "") begin
-          errors++;
-          note(error);
-        end
       end
     endfunction
   endclass
@@ -863,8 +840,6 @@ module blh_model_tb;
     stub.prio = prio;
     model.configure(16, cost, prio, 0, 64'hFFFF_FFFF);
     for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
-      string error;
-
       // Drive inputs to both
       for (int unsigned p = 0; p < parts; p++) begin
         bit abort_now = $urandom % 400 == 0;
@@ -890,18 +865,10 @@ module blh_model_tb;
 
       // Act, then advance both
       stub.step(model, random_errors, events);
-      error = model.check_invariants();
-      if (error != "") begin
-        random_errors++;
-        stub.note(error);
-      end
+      stub.note(model.check_invariants(), random_errors);
       model.tick();
       if (model.world_count() > most_worlds) most_worlds = model.world_count();
-      error = model.check_progress();
-      if (error != "") begin
-        random_errors++;
-        stub.note(error);
-      end
+      stub.note(model.check_progress(), random_errors);
 
       // Let time pass, so the simulator frees the states the model dropped
       #1;
