@@ -285,27 +285,38 @@ module blh_diag_record_tb;
     if (!credit_held[0]) fail($sformatf("%s: last fill credit not returned", what));
   endtask
 
+  // Send one record into the full log, where it waits without its credit
+  task automatic send_into_full_log(string what, int unsigned slice);
+    fill_log(what);
+    send(slice, 1);
+    cycles(60);
+    if (credit_held[slice]) fail($sformatf("%s: credit returned while the log was full", what));
+  endtask
+
+  // Check the dropped count and the credit after the waiting record has gone,
+  // then that the log holds only the fill
+  task automatic check_removed(string what, int unsigned slice, int unsigned dropped);
+    cycles(4 * FABRIC_STAGES + 8);
+    if (log_status.dropped != 16'(dropped)) begin
+      fail($sformatf("%s: dropped count %0d, %0d expected", what, log_status.dropped, dropped));
+    end
+    if (!credit_held[slice]) fail($sformatf("%s: credit not returned after the %s", what, what));
+    drain_log();
+    check_logged(what, 0, 0, LOG_DEPTH);
+    if (slice != 0) check_logged(what, slice, 0, 0);
+    $display("[%0d]   %0d records logged, dropped count %0d", cycle, logged.size(),
+             log_status.dropped);
+  endtask
+
   // A record sent into a full log waits without its credit, then is dropped
   task automatic test_drop_full();
     int unsigned slice = 1 % P;
     $display("[%0d] drop of a record sent into a full log", cycle);
     reset_all();
-    fill_log("drop");
-    send(slice, 1);
-    cycles(60);
-    if (credit_held[slice]) fail("drop: credit returned while the log was full");
+    send_into_full_log("drop", slice);
     if (log_status.entries != 8'(LOG_DEPTH)) fail("drop: log count changed while full");
     giveup_request[slice] = 1'b1;
-    cycles(4 * FABRIC_STAGES + 8);
-    if (log_status.dropped != 16'd1) begin
-      fail($sformatf("drop: dropped count %0d, 1 expected", log_status.dropped));
-    end
-    if (!credit_held[slice]) fail("drop: credit not returned after the drop");
-    drain_log();
-    check_logged("drop", 0, 0, LOG_DEPTH);
-    if (slice != 0) check_logged("drop", slice, 0, 0);
-    $display("[%0d]   %0d records logged, dropped count %0d", cycle, logged.size(),
-             log_status.dropped);
+    check_removed("drop", slice, 1);
   endtask
 
   // A discard removes the waiting record without counting it
@@ -313,23 +324,11 @@ module blh_diag_record_tb;
     int unsigned slice = 2 % P;
     $display("[%0d] discard of a record waiting on a full log", cycle);
     reset_all();
-    fill_log("discard");
-    send(slice, 1);
-    cycles(60);
-    if (credit_held[slice]) fail("discard: credit returned while the log was full");
+    send_into_full_log("discard", slice);
     discard_level[slice] = 1'b1;
     cycles(2);
     discard_level[slice] = 1'b0;
-    cycles(4 * FABRIC_STAGES + 8);
-    if (log_status.dropped != 16'd0) begin
-      fail($sformatf("discard: dropped count %0d, 0 expected", log_status.dropped));
-    end
-    if (!credit_held[slice]) fail("discard: credit not returned after the discard");
-    drain_log();
-    check_logged("discard", 0, 0, LOG_DEPTH);
-    if (slice != 0) check_logged("discard", slice, 0, 0);
-    $display("[%0d]   %0d records logged, dropped count %0d", cycle, logged.size(),
-             log_status.dropped);
+    check_removed("discard", slice, 0);
   endtask
 
   // A drop that meets the log taking the record counts it once only
