@@ -1107,6 +1107,22 @@ package access_tb_pkg;
       end
     endtask
 
+    // Check that the snapshot sent the words from before a write, and that
+    // the write landed only after the last word
+    function void check_snapshot_kept(string what, int round, bit [31:0] words[$],
+                                      longint write_cycle, string writer);
+      foreach (seen_words[index]) begin
+        if (index < words.size()) begin
+          check(seen_words[index].data == words[index], $sformatf(
+                "%s %0d: word %0d holds the value before the write", what, round, index));
+        end
+      end
+      if (seen_word_cycle.size() > 0) begin
+        check(write_cycle > seen_word_cycle[$], $sformatf(
+              "%s %0d: %s waited for the snapshot", what, round, writer));
+      end
+    endfunction
+
     // Check one snapshot against the model
     task automatic snapshot_checked(int partition, string label, output blh_snap_status_e status);
       bit [31:0] words[$];
@@ -1736,16 +1752,7 @@ package access_tb_pkg;
         check(seen_rsp.size() == 1 && seen_rsp[0].status == expected, $sformatf(
               "atomic %0d: status", round));
         check(seen_words.size() == RUN_CFG_WORDS, "atomic: word count");
-        foreach (seen_words[index]) begin
-          if (index < words.size()) begin
-            check(seen_words[index].data == words[index], $sformatf(
-                  "atomic %0d: word %0d holds the value before the write", round, index));
-          end
-        end
-        if (seen_word_cycle.size() > 0) begin
-          check(write_done_cycle > seen_word_cycle[$], $sformatf(
-                "atomic %0d: write waited for the snapshot", round));
-        end
+        check_snapshot_kept("atomic", round, words, write_done_cycle, "write");
         apb_read_checked(a_window(partition, W_CHAIN_MASK), "atomic read back");
         apb_read_checked(a_window(partition, W_RUN_CTRL), "atomic read back");
       end
@@ -2603,16 +2610,7 @@ package access_tb_pkg;
         void'(model.write(MASTER_TAP, target, new_value, 4'hF));
         snapshot_wait(1);
         check(seen_rsp.size() == 1 && seen_rsp[0].status == expected, "TAP atomic: status");
-        foreach (seen_words[index]) begin
-          if (index < words.size()) begin
-            check(seen_words[index].data == words[index], $sformatf(
-                  "TAP atomic %0d: word %0d holds the value before the write", round, index));
-          end
-        end
-        if (seen_word_cycle.size() > 0) begin
-          check(last_tap_grant_cycle > seen_word_cycle[$], $sformatf(
-                "TAP atomic %0d: TAP write waited for the snapshot", round));
-        end
+        check_snapshot_kept("TAP atomic", round, words, last_tap_grant_cycle, "TAP write");
         apb_read_checked(target, "TAP atomic read back");
       end
     endtask
