@@ -235,6 +235,29 @@ module blh_clk_ctrl_tb;
     if (errors < 12) $display("ERROR %s", text);
   endtask
 
+  // Reset the controller, clear the traces and start a run of the given commands
+  task automatic restart(input int per_interval, input int commands);
+    patterns_per_interval = per_interval;
+    total_commands = commands;
+    pushed = 0;
+    cmd_valid = 1'b0;
+    hold = 1'b0;
+    stop = 1'b0;
+    run = 1'b0;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    cycle = 0;
+    for (int at = 0; at < MAX_CYCLES; at++) begin
+      trace_scan_en[at] = 1'b0;
+      trace_cg[at] = '0;
+      trace_step[at] = 1'b0;
+      trace_sample[at] = 1'b0;
+    end
+    repeat (5) @(negedge clk);
+    run = 1'b1;
+  endtask
+
   // Run one configuration and check the port waveform against the rules
   task automatic run_case(input string name, input int patterns, input int per_interval,
                           input bit with_hold);
@@ -258,26 +281,8 @@ module blh_clk_ctrl_tb;
     bit saw_stopped;
 
     divider = int'(cfg_divider_m1) + 1;
-    length = int'(cfg_chain_len_m1) + 1;
-    patterns_per_interval = per_interval;
-    total_commands = patterns + 1;
-    pushed = 0;
-    cmd_valid = 1'b0;
-    hold = 1'b0;
-    stop = 1'b0;
-    run = 1'b0;
-    rst_n = 1'b0;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    cycle = 0;
-    for (int at = 0; at < MAX_CYCLES; at++) begin
-      trace_scan_en[at] = 1'b0;
-      trace_cg[at] = '0;
-      trace_step[at] = 1'b0;
-      trace_sample[at] = 1'b0;
-    end
-    repeat (5) @(negedge clk);
-    run = 1'b1;
+    length  = int'(cfg_chain_len_m1) + 1;
+    restart(per_interval, patterns + 1);
 
     // Optionally hold once in the middle of the run
     stop_start = -1;
@@ -498,20 +503,7 @@ module blh_clk_ctrl_tb;
     int stop_cycle;
     int ratio;
     bit whole;
-    patterns_per_interval = 2;
-    total_commands = 7;
-    pushed = 0;
-    cmd_valid = 1'b0;
-    hold = 1'b0;
-    stop = 1'b0;
-    run = 1'b0;
-    rst_n = 1'b0;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
-    cycle = 0;
-    for (int at = 0; at < MAX_CYCLES; at++) trace_cg[at] = '0;
-    repeat (5) @(negedge clk);
-    run = 1'b1;
+    restart(2, 7);
     repeat (stop_after) @(negedge clk);
     stop = 1'b1;
     stop_cycle = cycle;
