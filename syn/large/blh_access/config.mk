@@ -2,16 +2,10 @@
 
 BLH_BLOCK_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 export BLH_BUILD = large
-include $(BLH_BLOCK_DIR)/../../flow.mk
+include $(BLH_BLOCK_DIR)/../../block_flow.mk
 
-export DESIGN_NAME = blh_access
-export DESIGN_NICKNAME = blh_lbist_large_blh_access
-export SDC_FILE = $(BLH_BLOCK_DIR)/constraints.sdc
-
-# Keep the block's power pins and wires on M5 and below, so the parent
-# grid reaches it from M6 and the parent routes over it on M6 and M7
+# Block grid with the RAM macros' power pins connected
 export PDN_TCL = $(BLH_BLOCK_DIR)/pdn.tcl
-export MAX_ROUTING_LAYER = M5
 
 # Floorplan. A column of a table RAM and a window RAM bank stands at each
 # side (macros.tcl), with the pins of every macro turned to the standard

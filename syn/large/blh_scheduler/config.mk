@@ -2,16 +2,7 @@
 
 BLH_BLOCK_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 export BLH_BUILD = large
-include $(BLH_BLOCK_DIR)/../../flow.mk
-
-export DESIGN_NAME = blh_scheduler
-export DESIGN_NICKNAME = blh_lbist_large_blh_scheduler
-export SDC_FILE = $(BLH_BLOCK_DIR)/constraints.sdc
-
-# Keep the block's power pins and wires on M5 and below, so the parent
-# grid reaches it from M6 and the parent routes over it on M6 and M7
-export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
-export MAX_ROUTING_LAYER = M5
+include $(BLH_BLOCK_DIR)/../../block_flow.mk
 
 # Floorplan
 export CORE_UTILIZATION = 40

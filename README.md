@@ -296,7 +296,9 @@ netlists.
 
 Every block has its own `config.mk` and SDC under `syn/<build>/<block>/`,
 beside the config of its parent in `syn/<build>/`. The configs share
-`syn/flow.mk` and the SDCs share `syn/ports.tcl`. `clk` closes at 1667 ps and
+`syn/flow.mk`. A block's config also includes `syn/block_flow.mk`, which
+names the block after its folder and keeps its power grid and routing on M5
+and below. The SDCs share `syn/ports.tcl`. `clk` closes at 1667 ps and
 `tck` at 20 ns at the slow corner, and both corners are timed. Every block
 port has a maximum delay of a third of the period and a minimum delay of
 25 ps (a flop's clock-to-output at the fast corner), measured from the
