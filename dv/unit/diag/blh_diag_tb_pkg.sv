@@ -7,16 +7,7 @@ package blh_diag_tb_pkg;
 
   localparam int unsigned P = NUM_PARTITIONS;
 
-  function automatic int unsigned draw(input int unsigned low, input int unsigned high);
-    if (high <= low) begin
-      return low;
-    end
-    return low + ($urandom % (high - low + 1));
-  endfunction
-
-  function automatic bit chance(input int unsigned percent);
-    return ($urandom % 100) < percent;
-  endfunction
+  `include "blh_unit_random.svh"
 
   function automatic logic [3:0] lowest_set(input logic [MAX_INTERVALS-1:0] bitmap);
     for (int unsigned index = 0; index < MAX_INTERVALS; index++) begin

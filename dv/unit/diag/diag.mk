@@ -20,7 +20,7 @@ DIAG_TB = dv/unit/diag/blh_diag_if.sv \
 
 DIAG_FLAGS = --binary --timing --assert -Wall -Wno-lint -Wno-style \
 	--build-jobs 2 -j 2 --top-module blh_diag_tb \
-	+incdir+dv/unit/diag rtl/lint_waivers.vlt
+	+incdir+dv/unit/diag +incdir+dv/unit/common rtl/lint_waivers.vlt
 
 DIAG_RECORD_RTL = rtl/blh_pkg.sv \
 	rtl/common/blh_fifo.sv \
@@ -53,7 +53,8 @@ $(DIAG_BUILD_DIR)/record-%/Vblh_diag_record_tb: $(DIAG_RECORD_RTL) dv/unit/diag/
 test-diag-record-%: $(DIAG_BUILD_DIR)/record-%/Vblh_diag_record_tb
 	$(call diag_run,diag record path test)
 
-$(DIAG_BUILD_DIR)/%/Vblh_diag_tb: $(DIAG_RTL) $(DIAG_TB) dv/unit/diag/blh_diag_env.svh rtl/build/%/blh_build_pkg.sv \
+$(DIAG_BUILD_DIR)/%/Vblh_diag_tb: $(DIAG_RTL) $(DIAG_TB) dv/unit/diag/blh_diag_env.svh \
+		dv/unit/common/blh_unit_random.svh rtl/build/%/blh_build_pkg.sv \
 		$(COVERAGE_SOURCES)
 	$(call unit_build,diag unit test,$(DIAG_VERILATOR) $(DIAG_FLAGS),$(sim_make_flags),$(DIAG_RTL) $(DIAG_TB))
 

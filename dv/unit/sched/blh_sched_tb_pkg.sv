@@ -26,17 +26,7 @@ package blh_sched_tb_pkg;
   // Cycles between the first status after reset and a kept run end
   localparam int unsigned KEPT_END_LEAD = 6;
 
-  // Draw from an inclusive range
-  function automatic int unsigned draw(input int unsigned low, input int unsigned high);
-    if (high <= low) begin
-      return low;
-    end
-    return low + ($urandom % (high - low + 1));
-  endfunction
-
-  function automatic bit chance(input int unsigned percent);
-    return ($urandom % 100) < percent;
-  endfunction
+  `include "blh_unit_random.svh"
 
   // Behaviour knobs shared by the stubs
   class sched_knobs;

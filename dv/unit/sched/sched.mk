@@ -30,6 +30,7 @@ SCHED_TB_DEPS = $(SCHED_TB) \
 	dv/unit/sched/blh_sched_rerequest.svh \
 	dv/unit/sched/blh_sched_cancel_request.svh \
 	dv/unit/sched/blh_sched_prio_write.svh \
+	dv/unit/common/blh_unit_random.svh \
 	dv/model/blh_sched_model.svh
 
 # The scheduler runs carry a reference model whose search is slow at -O0
@@ -37,7 +38,7 @@ SCHED_OPT ?= -O1
 
 SCHED_FLAGS = --binary --timing --assert -Wall -Wno-lint -Wno-style \
 	--build-jobs 2 -j 2 --top-module blh_sched_tb \
-	+incdir+dv/unit/sched +incdir+dv/model rtl/lint_waivers.vlt
+	+incdir+dv/unit/sched +incdir+dv/unit/common +incdir+dv/model rtl/lint_waivers.vlt
 
 .PHONY: test-sched
 
