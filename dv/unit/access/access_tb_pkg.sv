@@ -1333,15 +1333,19 @@ package access_tb_pkg;
       check_outputs("TAP");
     endtask
 
+    // Wait up to 5000 cycles for the TAP request to reach the core side, at
+    // the synchronizer's first flop or where the core takes it
+    task automatic wait_tap_request(bit at_first_flop);
+      for (int guard = 0; guard < 5000; guard++) begin
+        if (at_first_flop ? vif.probe_req_first : vif.probe_req_clk) return;
+        @(negedge vif.clk);
+      end
+    endtask
+
     // Start an APB write in the cycle that puts it next to the TAP access
     task automatic apb_write_aligned(bit [15:0] addr, bit [31:0] data, bit [3:0] strb,
                                      output bit error);
-      int guard;
-      guard = 0;
-      while (!vif.probe_req_clk && guard < 5000) begin
-        @(negedge vif.clk);
-        guard++;
-      end
+      wait_tap_request(0);
       apb.write(addr, data, strb, error, 1);
     endtask
 
@@ -2304,18 +2308,13 @@ package access_tb_pkg;
     // the core sees its request
     task automatic tap_write_across_warm_reset(bit [15:0] addr, bit [31:0] data, int offset,
                                                output bit [49:0] status);
-      int guard;
       fork
         begin
           tap.regacc_update(2'd2, addr, data, status);
           tap.regacc_wait(status);
         end
         begin
-          guard = 0;
-          while (!vif.probe_req_clk && guard < 5000) begin
-            @(negedge vif.clk);
-            guard++;
-          end
+          wait_tap_request(0);
           repeat (offset) @(negedge vif.clk);
           warm_reset(6);
         end
@@ -2579,7 +2578,6 @@ package access_tb_pkg;
       bit [31:0] new_value;
       bit [15:0] target;
       int partition;
-      int guard;
       $display("[access] snapshot atomicity against a TAP write");
       tap.ir_scan(4'b1000, captured);
       for (int round = 0; round < 3; round++) begin
@@ -2598,11 +2596,7 @@ package access_tb_pkg;
             tap.regacc_wait(status);
           end
           begin
-            guard = 0;
-            while (!vif.probe_req_first && guard < 5000) begin
-              @(negedge vif.clk);
-              guard++;
-            end
+            wait_tap_request(1);
             snapshot_request(partition, accept_cycle);
           end
         join
