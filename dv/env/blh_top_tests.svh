@@ -257,13 +257,10 @@ class blh_top_tests;
     blh_top_log::check("model bitmap with a last-window defect", run.model.fail_bitmap, 2);
   endtask
 
-  // Per-pattern overhead at the partition ports
-  task overhead();
+  // Run at divider 2 with one cycle of dead time each side and a launch and
+  // a capture pulse in every domain, as the overhead target is measured
+  function blh_top_run overhead_run();
     blh_top_run run;
-    int measured[$];
-    int expected;
-    bit running = 1;
-    program_globals();
     run = generic_run(GENERIC_PART, 1, 6, 6, 4, 0);
     run.cfg.divider = 2;
     run.cfg.dead_pre = 1;
@@ -273,31 +270,46 @@ class blh_top_tests;
       run.cfg.stagger[d] = d;
       run.cfg.ratio_code[d] = 0;
     end
+    return run;
+  endfunction
+
+  // Collect the overhead of every pattern boundary while the run goes, and
+  // compare each with the model. The label starts each error message.
+  task collect_overhead(blh_top_run run, string label, output int expected, output int measured[$]);
+    int seen[$];
+    bit running = 1;
     run.compute();
     expected = run.model.overhead();
     env.program_config(run);
     env.program_table(run);
-
-    // Collect the overhead of every pattern boundary while the run goes
     fork
       env.run_and_check(run);
       while (running) begin
         env.wait_cycles(1);
         if (env.part_vif.overhead_valid[GENERIC_PART]) begin
-          measured.push_back(env.part_vif.overhead[GENERIC_PART]);
+          seen.push_back(env.part_vif.overhead[GENERIC_PART]);
         end
       end
     join_any
-    running = 0;
+    running  = 0;
+    measured = seen;
+    foreach (measured[i]) begin
+      if (measured[i] != expected) begin
+        blh_top_log::error(
+            $sformatf("%sboundary %0d: overhead %0d, model %0d", label, i, measured[i], expected));
+      end
+    end
+  endtask
+
+  // Per-pattern overhead at the partition ports
+  task overhead();
+    int measured [$];
+    int expected;
+    program_globals();
+    collect_overhead(overhead_run(), "", expected, measured);
     if (measured.size() == 0) begin
       blh_top_log::error("no pattern boundary measured");
       return;
-    end
-    foreach (measured[i]) begin
-      if (measured[i] != expected) begin
-        blh_top_log::error($sformatf(
-                           "boundary %0d: overhead %0d, model %0d", i, measured[i], expected));
-      end
     end
     $display(
         "OVERHEAD %s build: %0d cycles per pattern beyond shift at divider 2 (%0d domains, model %0d, limit 8, %0d boundaries)",

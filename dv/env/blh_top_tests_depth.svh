@@ -122,43 +122,14 @@ task depth_overhead();
     blh_top_run run;
     int measured[$];
     int expected;
-    bit running = 1;
-    run = generic_run(GENERIC_PART, 1, 6, 6, 4, 0);
-    run.cfg.divider = 2;
-    run.cfg.dead_pre = 1;
-    run.cfg.dead_post = 1;
+    run = overhead_run();
     run.cfg.se_depth = depth;
-    for (int unsigned d = 0; d < DOMAINS; d++) begin
-      run.cfg.pulses[d] = 2;
-      run.cfg.stagger[d] = d;
-      run.cfg.ratio_code[d] = 0;
-    end
-    run.compute();
-    expected = run.model.overhead();
-    env.program_config(run);
-    env.program_table(run);
 
-    // Collect the overhead of every pattern boundary at the scan cells
-    fork
-      env.run_and_check(run);
-      while (running) begin
-        env.wait_cycles(1);
-        if (env.part_vif.overhead_valid[GENERIC_PART]) begin
-          measured.push_back(env.part_vif.overhead[GENERIC_PART]);
-        end
-      end
-    join_any
-    running = 0;
+    // The overhead is measured at the scan cells, behind the pipeline
+    collect_overhead(run, $sformatf("depth %0d ", depth), expected, measured);
     if (measured.size() == 0) begin
       blh_top_log::error($sformatf("depth %0d: no pattern boundary measured", depth));
       continue;
-    end
-    foreach (measured[i]) begin
-      if (measured[i] != expected) begin
-        blh_top_log::error(
-            $sformatf(
-            "depth %0d boundary %0d: overhead %0d, model %0d", depth, i, measured[i], expected));
-      end
     end
     $display(
         "OVERHEAD %s build depth %0d: %0d cycles per pattern beyond shift at the scan cells, divider 2 (%0d domains, model %0d, limit 8, %0d boundaries)",
