@@ -748,16 +748,12 @@ class blh_slice_tests;
     env.check_counters();
   endtask
 
-  // A faulted partition stays faulted through a warm reset and leaves by
-  // recover. Its RESET_TIMEOUT end comes once at sm_done, so when the reset
-  // clears it on its way from the slice, the slice sends it again.
-  task warm_reset_faulted();
+  // Start a run whose reset_done never rises, so that it ends with
+  // RESET_TIMEOUT and leaves the partition faulted
+  task fault_by_reset_timeout(string name, output bit seen);
     blh_slice_run run;
     blh_tb_part_knobs_t knobs;
-    bit seen;
-    bit resend;
-    longint end_cycle;
-    run = env.new_run("warm_reset_faulted", 1, 1, 4);
+    run = env.new_run(name, 1, 1, 4);
     run.compute();
     vif.glb_cfg.reset_timeout = 16'd40;
     knobs = vif.knobs;
@@ -769,6 +765,17 @@ class blh_slice_tests;
       blh_slice_log::error($sformatf(
                            "result %s, expected RESET_TIMEOUT", env.fabric.dones[0].result.name()));
     end
+  endtask
+
+  // A faulted partition stays faulted through a warm reset and leaves by
+  // recover. Its RESET_TIMEOUT end comes once at sm_done, so when the reset
+  // clears it on its way from the slice, the slice sends it again.
+  task warm_reset_faulted();
+    blh_tb_part_knobs_t knobs;
+    bit seen;
+    bit resend;
+    longint end_cycle;
+    fault_by_reset_timeout("warm_reset_faulted", seen);
     end_cycle = seen ? env.fabric.done_cycles[0] : 0;
     env.fabric.clear_observations();
     apply_warm_reset(5);

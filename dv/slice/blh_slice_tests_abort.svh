@@ -8,7 +8,6 @@
   // and an abort to a faulted partition. Neither may give a done or move a
   // port, and the faulted partition still recovers with RECOVERED.
   task abort_start_faulted();
-    blh_slice_run run;
     blh_tb_part_knobs_t knobs;
     bit seen;
 
@@ -46,18 +45,7 @@
     end
 
     // Fault the partition with a reset_done that never rises
-    run = env.new_run("abort_faulted", 1, 1, 4);
-    run.compute();
-    vif.glb_cfg.reset_timeout = 16'd40;
-    knobs = vif.knobs;
-    knobs.reset.never_rise = 1'b1;
-    vif.knobs = knobs;
-    env.start_run(run);
-    env.wait_done(20000, seen);
-    if (seen && env.fabric.dones[0].result != RESULT_RESET_TIMEOUT) begin
-      blh_slice_log::error($sformatf(
-                           "result %s, expected RESET_TIMEOUT", env.fabric.dones[0].result.name()));
-    end
+    fault_by_reset_timeout("abort_faulted", seen);
     env.fabric.dones.delete();
 
     // Abort while faulted
