@@ -193,18 +193,24 @@ task gap_drain_sample_records(int unsigned intervals);
   blh_top_log::info($sformatf("sample partition run left %0d interval records", count));
 endtask
 
-// A reset_done that never rises faults the partition, and CMD_RECOVER
-// brings it back with RECOVERED
-task code_reset_timeout(int unsigned p);
+// Run a programmed run whose reset_done never rises to its RESET_TIMEOUT
+// end, which leaves the partition faulted
+task gap_fault(int unsigned p, blh_top_run run);
   blh_tb_handshake_knobs_t reset = HANDSHAKE_DEFAULT;
-  blh_top_run run = generic_run(p, 1, 2, 2, 4, 0);
-  gap_program(run);
   reset.never_rise = 1'b1;
   gap_set_reset(p, reset);
   env.arm(run);
   env.sm.request(p);
   gap_expect_end(p, MODEL_RESET_TIMEOUT, 1, "a reset_done that never rises");
   env.scoreboard.check_complete(p);
+endtask
+
+// A reset_done that never rises faults the partition, and CMD_RECOVER
+// brings it back with RECOVERED
+task code_reset_timeout(int unsigned p);
+  blh_top_run run = generic_run(p, 1, 2, 2, 4, 0);
+  gap_program(run);
+  gap_fault(p, run);
   env.apb.read_check(blh_top_regs::FAULTED, 32'h1 << p, 32'h1 << p, "FAULTED after the timeout");
   if (!env.part_vif.clamp[p] || !env.part_vif.reset_req[p] || !env.part_vif.quiesce_req[p]) begin
     blh_top_log::error($sformatf("partition %0d released its outputs while faulted", p));

@@ -445,17 +445,11 @@ endtask
 // A request for a faulted partition stays pending until an abort cancels
 // it. The cancel leaves the held outputs alone and does not reach the recover.
 task ends_faulted_cancel(int unsigned p);
-  blh_tb_handshake_knobs_t reset = HANDSHAKE_DEFAULT;
   blh_top_run run = generic_run(p, 1, 1, 1, 2, 0);
   string what = "a cancel for a faulted partition";
   gap_program(run);
   ends_begin(p, what);
-  reset.never_rise = 1'b1;
-  gap_set_reset(p, reset);
-  env.arm(run);
-  env.sm.request(p);
-  gap_expect_end(p, MODEL_RESET_TIMEOUT, 1, "a reset_done that never rises");
-  env.scoreboard.check_complete(p);
+  gap_fault(p, run);
   ends_check_faulted(p, 1, "after the reset timeout");
 
   // Cancel a request while faulted
@@ -954,17 +948,11 @@ endtask
 // A recover whose release sticks ends with ACK_STUCK after a completed
 // reset, and leaves the partition no longer faulted, so a run passes after it
 task ends_ack_stuck_recover(int unsigned p);
-  blh_tb_handshake_knobs_t reset = HANDSHAKE_DEFAULT;
   blh_top_run run = generic_run(p, 1, 1, 1, 2, 0);
   string what = "CMD_RECOVER whose release sticks";
   gap_program(run);
   ends_begin(p, what);
-  reset.never_rise = 1'b1;
-  gap_set_reset(p, reset);
-  env.arm(run);
-  env.sm.request(p);
-  gap_expect_end(p, MODEL_RESET_TIMEOUT, 1, "a reset_done that never rises");
-  env.scoreboard.check_complete(p);
+  gap_fault(p, run);
   env.disarm(p);
   ends_check_faulted(p, 1, "after the reset timeout");
 
