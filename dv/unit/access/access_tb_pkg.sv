@@ -690,29 +690,6 @@ package access_tb_pkg;
       status = shifted[49:0];
     endtask
 
-    // Start one access and pulse trst_n a given time after the update edge
-    task automatic regacc_update_cut(bit [1:0] op, bit [15:0] addr, bit [31:0] data,
-                                     realtime delay);
-      bit [49:0] shift_value;
-      bit unused_tdo;
-      shift_value = {data, addr, op};
-      clock(1, 0, unused_tdo);
-      clock(0, 0, unused_tdo);
-      clock(0, 0, unused_tdo);
-      for (int index = 0; index < 50; index++) begin
-        clock(index == 49, shift_value[index], unused_tdo);
-      end
-      clock(1, 0, unused_tdo);
-      vif.tms = 0;
-      #(half_period);
-      vif.tck = 1;
-      #(delay);
-      vif.trst_n = 0;
-      #(half_period);
-      vif.tck = 0;
-      vif.trst_n = 1;
-    endtask
-
     // Shift one access and stop in Update-DR, the next rising edge sends it
     task automatic regacc_hold_update(bit [1:0] op, bit [15:0] addr, bit [31:0] data);
       bit [49:0] shift_value;
@@ -725,6 +702,20 @@ package access_tb_pkg;
         clock(index == 49, shift_value[index], unused_tdo);
       end
       clock(1, 0, unused_tdo);
+    endtask
+
+    // Start one access and pulse trst_n a given time after the update edge
+    task automatic regacc_update_cut(bit [1:0] op, bit [15:0] addr, bit [31:0] data,
+                                     realtime delay);
+      regacc_hold_update(op, addr, data);
+      vif.tms = 0;
+      #(half_period);
+      vif.tck = 1;
+      #(delay);
+      vif.trst_n = 0;
+      #(half_period);
+      vif.tck = 0;
+      vif.trst_n = 1;
     endtask
 
     // Poll the status until the access is done
@@ -1116,6 +1107,22 @@ package access_tb_pkg;
       end
     endtask
 
+    // Check that the snapshot sent the words from before a write, and that
+    // the write landed only after the last word
+    function void check_snapshot_kept(string what, int round, bit [31:0] words[$],
+                                      longint write_cycle, string writer);
+      foreach (seen_words[index]) begin
+        if (index < words.size()) begin
+          check(seen_words[index].data == words[index], $sformatf(
+                "%s %0d: word %0d holds the value before the write", what, round, index));
+        end
+      end
+      if (seen_word_cycle.size() > 0) begin
+        check(write_cycle > seen_word_cycle[$], $sformatf(
+              "%s %0d: %s waited for the snapshot", what, round, writer));
+      end
+    endfunction
+
     // Check one snapshot against the model
     task automatic snapshot_checked(int partition, string label, output blh_snap_status_e status);
       bit [31:0] words[$];
@@ -1326,15 +1333,19 @@ package access_tb_pkg;
       check_outputs("TAP");
     endtask
 
+    // Wait up to 5000 cycles for the TAP request to reach the core side, at
+    // the synchronizer's first flop or where the core takes it
+    task automatic wait_tap_request(bit at_first_flop);
+      for (int guard = 0; guard < 5000; guard++) begin
+        if (at_first_flop ? vif.probe_req_first : vif.probe_req_clk) return;
+        @(negedge vif.clk);
+      end
+    endtask
+
     // Start an APB write in the cycle that puts it next to the TAP access
     task automatic apb_write_aligned(bit [15:0] addr, bit [31:0] data, bit [3:0] strb,
                                      output bit error);
-      int guard;
-      guard = 0;
-      while (!vif.probe_req_clk && guard < 5000) begin
-        @(negedge vif.clk);
-        guard++;
-      end
+      wait_tap_request(0);
       apb.write(addr, data, strb, error, 1);
     endtask
 
@@ -1745,16 +1756,7 @@ package access_tb_pkg;
         check(seen_rsp.size() == 1 && seen_rsp[0].status == expected, $sformatf(
               "atomic %0d: status", round));
         check(seen_words.size() == RUN_CFG_WORDS, "atomic: word count");
-        foreach (seen_words[index]) begin
-          if (index < words.size()) begin
-            check(seen_words[index].data == words[index], $sformatf(
-                  "atomic %0d: word %0d holds the value before the write", round, index));
-          end
-        end
-        if (seen_word_cycle.size() > 0) begin
-          check(write_done_cycle > seen_word_cycle[$], $sformatf(
-                "atomic %0d: write waited for the snapshot", round));
-        end
+        check_snapshot_kept("atomic", round, words, write_done_cycle, "write");
         apb_read_checked(a_window(partition, W_CHAIN_MASK), "atomic read back");
         apb_read_checked(a_window(partition, W_RUN_CTRL), "atomic read back");
       end
@@ -2306,18 +2308,13 @@ package access_tb_pkg;
     // the core sees its request
     task automatic tap_write_across_warm_reset(bit [15:0] addr, bit [31:0] data, int offset,
                                                output bit [49:0] status);
-      int guard;
       fork
         begin
           tap.regacc_update(2'd2, addr, data, status);
           tap.regacc_wait(status);
         end
         begin
-          guard = 0;
-          while (!vif.probe_req_clk && guard < 5000) begin
-            @(negedge vif.clk);
-            guard++;
-          end
+          wait_tap_request(0);
           repeat (offset) @(negedge vif.clk);
           warm_reset(6);
         end
@@ -2581,7 +2578,6 @@ package access_tb_pkg;
       bit [31:0] new_value;
       bit [15:0] target;
       int partition;
-      int guard;
       $display("[access] snapshot atomicity against a TAP write");
       tap.ir_scan(4'b1000, captured);
       for (int round = 0; round < 3; round++) begin
@@ -2600,11 +2596,7 @@ package access_tb_pkg;
             tap.regacc_wait(status);
           end
           begin
-            guard = 0;
-            while (!vif.probe_req_first && guard < 5000) begin
-              @(negedge vif.clk);
-              guard++;
-            end
+            wait_tap_request(1);
             snapshot_request(partition, accept_cycle);
           end
         join
@@ -2612,16 +2604,7 @@ package access_tb_pkg;
         void'(model.write(MASTER_TAP, target, new_value, 4'hF));
         snapshot_wait(1);
         check(seen_rsp.size() == 1 && seen_rsp[0].status == expected, "TAP atomic: status");
-        foreach (seen_words[index]) begin
-          if (index < words.size()) begin
-            check(seen_words[index].data == words[index], $sformatf(
-                  "TAP atomic %0d: word %0d holds the value before the write", round, index));
-          end
-        end
-        if (seen_word_cycle.size() > 0) begin
-          check(last_tap_grant_cycle > seen_word_cycle[$], $sformatf(
-                "TAP atomic %0d: TAP write waited for the snapshot", round));
-        end
+        check_snapshot_kept("TAP atomic", round, words, last_tap_grant_cycle, "TAP write");
         apb_read_checked(target, "TAP atomic read back");
       end
     endtask
