@@ -4,7 +4,6 @@ BLH_BLOCK_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 export BLH_BUILD = large
 include $(BLH_BLOCK_DIR)/../../block_flow.mk
 
-# Floorplan
 # Size the die for the pins rather than the cells. The fabric has 8,356
 # pins, which need a perimeter of about 800 um at the default pin spacing.
 export DIE_AREA = 0 0 220 220
