@@ -9,3 +9,8 @@ include $(BLH_BLOCK_DIR)/../../block_flow.mk
 export DIE_AREA = 0 0 220 220
 export CORE_AREA = 1 1 219 219
 export PLACE_DENSITY = 0.60
+
+# Place without the routability mode. With it, global placement kept
+# inflating the cells at the pin edges and never brought the overflow below
+# 0.45 in 5,700 iterations.
+export GPL_ROUTABILITY_DRIVEN = 0
