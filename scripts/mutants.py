@@ -221,6 +221,19 @@ def check(update):
     return 1 if counts["ambiguous"] or (gone and not update) else 0
 
 
+def wait_counted(process, timeout):
+    """Reap the process, returning its exit status, None on a time-out, and its processor seconds."""
+    end = None if timeout is None else time.time() + timeout
+    while True:
+        pid, status, usage = os.wait4(process.pid, 0 if end is None else os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage.ru_utime + usage.ru_stime
+        if time.time() > end:
+            return None, 0.0
+        time.sleep(0.5)
+
+
 def run_one(row, work, timeout):
     test, copy, moved = row["test"], os.path.join(work, row["id"]), ""
     shutil.rmtree(copy, ignore_errors=True)
@@ -230,7 +243,7 @@ def run_one(row, work, timeout):
     if row["file"]:
         status, path, index = place(row, copy)
         if status in ("gone", "ambiguous"):
-            return status.upper(), path, 0.0
+            return status.upper(), path, (0.0, 0.0)
         moved = f", moved to {path}:{index + 1}" if status == "moved" else ""
         lines = open(os.path.join(copy, path)).readlines()
         lines[index] = lines[index].replace(row["old"], row["new"], 1)
@@ -263,17 +276,15 @@ def run_one(row, work, timeout):
     with open(log, "w") as handle:
         process = subprocess.Popen(command, cwd=copy, stdout=handle, stderr=subprocess.STDOUT, env=env,
                                    start_new_session=True)
-        try:
-            status = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            status = None
+        status, cpu = wait_counted(process, timeout)
 
         # Kill the whole session, because eqy and sby start process groups of their own
         subprocess.run(["pkill", "-KILL", "-s", str(process.pid)], capture_output=True)
-        process.wait()
+        if status is None:
+            cpu = wait_counted(process, None)[1]
 
     # Judge the run, never counting a time-out or a build error as a kill
-    seconds, detail = time.time() - start, os.path.relpath(log, ROOT) + moved
+    seconds, detail = (time.time() - start, cpu), os.path.relpath(log, ROOT) + moved
     status_file = os.path.join(copy, "build", "sby", "status")
     if test.startswith("sby ") and status == 0:
         status = 0 if os.path.exists(status_file) and open(status_file).read().split()[:1] == ["PASS"] else 1
@@ -317,7 +328,7 @@ def run(rows, jobs, known, work, timeout):
                 item = next(filter(ready, queue))
                 queue.remove(item)
                 skip = item["file"] and item["after"] and results[item["after"]][0] != "passes"
-            result = ("NOT JUDGED (test fails unmutated)", "", 0.0) if skip else run_one(item, work, timeout)
+            result = ("NOT JUDGED (test fails unmutated)", "", (0.0, 0.0)) if skip else run_one(item, work, timeout)
             with lock:
                 results[item["id"]] = result
                 lock.notify_all()
@@ -332,22 +343,23 @@ def run(rows, jobs, known, work, timeout):
     # Report the unmutated runs, then every row
     passed = failed = 0
     for test, base in bases.items():
-        verdict, detail, seconds = results[base["id"]]
+        verdict, detail, (seconds, cpu) = results[base["id"]]
         forgiven = verdict != "passes" and {row["id"] for row in rows if row["test"] == test} <= known
         print(f"{base['id']}: {verdict}{', its rows are listed known issues' if forgiven else ''} "
-              f"in {seconds:.0f} s ({detail})")
+              f"in {seconds:.0f} s, CPU {cpu:.0f} s ({detail})")
         failed += verdict != "passes" and not forgiven
     counts = collections.Counter()
     for row in sorted(rows, key=lambda row: int(row["id"][1:])):
-        verdict, detail, seconds = results[row["id"]]
+        verdict, detail, (seconds, cpu) = results[row["id"]]
         if row["id"] in known and (verdict == "SURVIVED" or verdict.startswith("NOT JUDGED")):
             verdict = verdict.split(" (")[0].lower() + " (known issue)"
         counts[verdict] += 1
-        print(f"{row['id']}: {verdict} in {seconds:.0f} s, {row['fault']} ({detail})", flush=True)
+        print(f"{row['id']}: {verdict} in {seconds:.0f} s, CPU {cpu:.0f} s, {row['fault']} ({detail})", flush=True)
         ok = verdict in ("killed", "proved equivalent") or verdict.endswith("(known issue)")
         passed, failed = passed + ok, failed + (not ok)
     print("verdicts: " + ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items())))
-    print(f"wall time {time.time() - start:.0f} s\n{passed} passed, {failed} failed")
+    cpu = sum(result[2][1] for result in results.values()) / 60
+    print(f"wall time {time.time() - start:.0f} s, CPU {cpu:.1f} min\n{passed} passed, {failed} failed")
     return 1 if failed else 0
 
 
