@@ -255,7 +255,9 @@ def run_one(row, work, timeout):
     # Build at low optimization without coverage or precompiled header, so that
     # ccache serves every C++ file the row leaves unchanged. The make limits sit
     # above the script's, so that a hang is a time-out, and the known-failing
-    # lists are emptied, so that a failing test is never a kill.
+    # lists are emptied, so that a failing test is never a kill. A run stops at
+    # its first failed RTL assertion, or in the Access testbench its first
+    # failed check, either of which already fails the test.
     timeout *= 2 if test.startswith(PROOF) else 6 if not row["file"] else 3 if test.startswith("test-top") else 1
     env = dict(os.environ, TMPDIR="/tmp")
     if test.startswith("eqy "):
@@ -269,7 +271,8 @@ def run_one(row, work, timeout):
         command = ["make", "-C", copy, "--eval=.SECONDARY:", "COVERAGE=0", "TOP_PARALLEL=1", "TOP_OPT_FAST=-O0",
                    "VK_PCH_I_FAST=", "VK_PCH_I_SLOW=",
                    "SIM_FLAGS=--output-groups 0", "TOP_KNOWN_FAILING=", "SLICE_KNOWN_FAILING=",
-                   "SLICE_UNITS_KNOWN_FAILING="] + [f"{name}_TIMEOUT={timeout + 120}" for name in ("SLICE", "TOP", "TEST")]
+                   "SLICE_UNITS_KNOWN_FAILING=", "TOP_ERROR_LIMIT=1", "SLICE_ERROR_LIMIT=1",
+                   "ACCESS_PLUSARGS=+stop_at_error"] + [f"{name}_TIMEOUT={timeout + 120}" for name in ("SLICE", "TOP", "TEST")]
         command += re.findall(r"\w+=(?:[\w-]+(?: (?![\w-]+=)[\w-]+)*)|\S+", test)
     print(f"{row['id']}: running {test}{moved}", flush=True)
     start, log = time.time(), os.path.join(work, f"{row['id']}.log")

@@ -31,6 +31,9 @@ SLICE_JOBS ?= 2
 # The slice runs are long enough to pay for -O1
 SLICE_OPT ?= -O1
 SLICE_TIMEOUT ?= 3000
+# Failed RTL assertions a run reports before it stops. Any one fails the test,
+# so the mutant runs stop at the first.
+SLICE_ERROR_LIMIT ?= 1000
 
 # Add the slice sources when the build's file list does not name them yet
 slice_rtl = -f rtl/blh_lbist_$(1).f \
@@ -70,7 +73,7 @@ $(SLICE_RUNS): slice-%:
 	echo "=== slice $(SLICE_NAME) ($(SLICE_BUILD) build, seed $(SLICE_SEED))"; \
 	timeout $(SLICE_TIMEOUT) $(SLICE_OUT)/$(SLICE_BUILD)/obj/sim +TEST=$(SLICE_NAME) \
 	  +verilator+seed+$(SLICE_SEED) +verilator+rand+reset+2 \
-	  +verilator+error+limit+1000 $(call coverage_file,$(SLICE_OUT)/$(SLICE_BUILD)/coverage/$(SLICE_NAME).dat) \
+	  +verilator+error+limit+$(SLICE_ERROR_LIMIT) $(call coverage_file,$(SLICE_OUT)/$(SLICE_BUILD)/coverage/$(SLICE_NAME).dat) \
 	  > $$log 2>&1; \
 	status=$$?; \
 	grep -E 'TIMEOUT|ERROR|%Error' $$log | head -n 8; grep -E '^(PASS|FAIL|OVERHEAD|ABORT)' $$log; \

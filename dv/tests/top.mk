@@ -35,6 +35,9 @@ TOP_SEED ?= 1
 TOP_OUT ?= build/top
 TOP_JOBS ?= 2
 TOP_TIMEOUT ?= 1800
+# Failed RTL assertions a run reports before it stops. Any one fails the test,
+# so the mutant runs stop at the first.
+TOP_ERROR_LIMIT ?= 1000
 TOP_PYTHON ?= python3
 # C++ optimization of the generated code and of Verilator's runtime library.
 # -O2 for the generated code doubles the large build's processor time and
@@ -115,7 +118,7 @@ $(TOP_RUNS): top-%:
 	    +OUT=$(TOP_OUT)/$(TOP_BUILD)/$(TOP_NAME) \
 	    +SAMPLE_EXPECTED=$(TOP_OUT)/$(TOP_BUILD)/sample_expected.cap \
 	    $(if $(filter random_traffic%,$(TOP_NAME)),+PART0_GENERIC) \
-	    +verilator+seed+$(call top_seed,$(TOP_NAME)) +verilator+rand+reset+2 +verilator+error+limit+1000 \
+	    +verilator+seed+$(call top_seed,$(TOP_NAME)) +verilator+rand+reset+2 +verilator+error+limit+$(TOP_ERROR_LIMIT) \
 	    $(call coverage_file,$(TOP_OUT)/$(TOP_BUILD)/$(TOP_NAME)/coverage.dat) \
 	    > $$log 2>&1 || status=1; \
 	  grep -E '^(PASS|FAIL|OVERHEAD)|ERROR|%Error|openocd:' $$log | head -n 16; \

@@ -5,6 +5,8 @@ include dv/coverage/coverage.mk
 ACCESS_BUILDS := large small
 ACCESS_SEED ?= 1
 ACCESS_OUT ?= build/access
+# Further plusargs of the run. The mutant runs add +stop_at_error.
+ACCESS_PLUSARGS ?=
 
 .PHONY: test-access $(addprefix test-access-,$(ACCESS_BUILDS))
 
@@ -20,6 +22,6 @@ $(addprefix test-access-,$(ACCESS_BUILDS)): test-access-%:
 	  || (tail -40 $(ACCESS_OUT)/build_$*.log; exit 1)
 	@echo "[access] running the $* testbench, seed $(ACCESS_SEED)"
 	rm -f $(ACCESS_OUT)/coverage_$*.dat
-	$(ACCESS_OUT)/obj_$*/tb_access +seed=$(ACCESS_SEED) $(call coverage_file,$(ACCESS_OUT)/coverage_$*.dat) \
+	$(ACCESS_OUT)/obj_$*/tb_access +seed=$(ACCESS_SEED) $(ACCESS_PLUSARGS) $(call coverage_file,$(ACCESS_OUT)/coverage_$*.dat) \
 	  | tee $(ACCESS_OUT)/run_$*.log
 	@grep -q "^PASS" $(ACCESS_OUT)/run_$*.log

@@ -765,6 +765,7 @@ package access_tb_pkg;
     crc32c_ref crc;
     int errors;
     int checks;
+    bit stop_at_error;
     longint cycle;
 
     // Monitored outputs
@@ -794,6 +795,7 @@ package access_tb_pkg;
       crc = new();
       errors = 0;
       checks = 0;
+      stop_at_error = $test$plusargs("stop_at_error");
     endfunction
 
     function void check(bit condition, string message);
@@ -801,6 +803,12 @@ package access_tb_pkg;
       if (!condition) begin
         errors++;
         $display("ERROR @%0t: %s", $time, message);
+
+        // End the run here when asked, because a failed check already fails the test
+        if (stop_at_error) begin
+          $display("FAIL: access unit testbench");
+          $fatal(1, "stopped at the first failed check");
+        end
       end
     endfunction
 
