@@ -134,7 +134,10 @@ minutes of processor time:
 
 The unit testbenches build at `-O0` (`SIM_OPT`), the slice, the scheduler
 unit test and the top level at `-O1`, and every build goes through ccache,
-so the Verilator runtime compiles once per flag set.
+so the Verilator runtime compiles once per flag set. The generic partition
+model keeps its domain loops rolled (`unroll_disable`), which cuts the small
+top's generated C++ from 83 MB to 17 MB and the processor time of a
+top-level build by about a third.
 
 | Target | What it runs |
 |---|---|
@@ -223,7 +226,10 @@ coverage, at each testbench's own optimization level and the top level at
 without a precompiled header, and through ccache (cache in `build/ccache`),
 so a row compiles only the files that its fault changes. Unmutated runs that
 share a build run one after another, so that only the first compiles it, and
-rows and proofs start longest first.
+rows and proofs start longest first. A run stops at its first failed RTL
+assertion, and an Access run at its first failed check (`+stop_at_error`),
+because either already fails the test. The script prints the wall and
+processor time of every run and of the whole target.
 
 | Verdict (`make mutants` in the `.ci/run` of this release) | Rows |
 |---|---|
