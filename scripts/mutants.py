@@ -268,9 +268,12 @@ def run_one(row, work, timeout):
         if shutil.which("ccache"):
             env.update(OBJCACHE="ccache", CCACHE_DIR=os.path.join(ROOT, "build", "ccache"), CCACHE_BASEDIR=copy,
                        CCACHE_NOHASHDIR="1", CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
+        # A top-level row changes the top's root header, which every C++ file
+        # includes, so ccache would miss nearly all of them. Build those with
+        # the precompiled header and the default grouping instead.
+        cached = [] if test.startswith("test-top") else ["VK_PCH_I_FAST=", "VK_PCH_I_SLOW=", "SIM_FLAGS=--output-groups 0"]
         command = ["make", "-C", copy, "--eval=.SECONDARY:", "COVERAGE=0", "TOP_PARALLEL=1", "TOP_OPT_FAST=-O0",
-                   "VK_PCH_I_FAST=", "VK_PCH_I_SLOW=",
-                   "SIM_FLAGS=--output-groups 0", "TOP_KNOWN_FAILING=", "SLICE_KNOWN_FAILING=",
+                   *cached, "TOP_KNOWN_FAILING=", "SLICE_KNOWN_FAILING=",
                    "SLICE_UNITS_KNOWN_FAILING=", "TOP_ERROR_LIMIT=1", "SLICE_ERROR_LIMIT=1",
                    "ACCESS_PLUSARGS=+stop_at_error"] + [f"{name}_TIMEOUT={timeout + 120}" for name in ("SLICE", "TOP", "TEST")]
         command += re.findall(r"\w+=(?:[\w-]+(?: (?![\w-]+=)[\w-]+)*)|\S+", test)
