@@ -71,6 +71,7 @@ blh_run_config diag_window[PARTS];
 
 // Background loops of the tests
 bit diag_toggling;
+bit diag_toggler_running;
 bit diag_cycling;
 bit diag_cycling_done;
 int unsigned diag_admissions;
@@ -764,12 +765,16 @@ task diag_multi();
 
   // Hold fault_ready low for stretches throughout
   diag_toggling = 1;
+  diag_toggler_running = 1;
   fork
-    while (diag_toggling) begin
-      env.sm.ready_percent = 0;
-      env.wait_cycles(300 + $urandom % 900);
-      env.sm.ready_percent = 100;
-      env.wait_cycles(20 + $urandom % 60);
+    begin
+      while (diag_toggling) begin
+        env.sm.ready_percent = 0;
+        env.wait_cycles(300 + $urandom % 900);
+        env.sm.ready_percent = 100;
+        env.wait_cycles(20 + $urandom % 60);
+      end
+      diag_toggler_running = 0;
     end
   join_none
 
@@ -866,7 +871,10 @@ task diag_multi();
   blh_top_log::check("FAILLOG_STATUS.dropped with the stall limit at FFFFh", dropped, 0);
 
   // DR-08: fault_ready low over repeated failing runs of one partition
+  // Wait for the toggling thread to leave, because its last stretch can
+  // outlast a fixed wait and raise ready inside the next step
   diag_toggling = 0;
+  wait (!diag_toggler_running);
   env.wait_cycles(1000);
   diag_repeat_reports();
   diag_stop_threads();
