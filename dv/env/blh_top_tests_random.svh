@@ -1406,8 +1406,24 @@ task invariants_random();
         end
         if ($urandom % 2) begin
           int unsigned value = max_cost / 2 + $urandom % (sum_cost + 1);
+
+          // A run above the new budget leaves through the abort exit, so stop
+          // its timing check, again after the write for a run that started
+          foreach (parts[i]) begin
+            if (env.scoreboard.cost[parts[i]] > value) begin
+              env.part_vif.cfg_stop[parts[i]] = 1'b1;
+              env.scoreboard.ending[parts[i]] = 1;
+            end
+          end
           env.apb.write(blh_top_regs::BUDGET, value);
           env.scoreboard.budget_write(value);
+          foreach (parts[i]) begin
+            if (env.scoreboard.cost[parts[i]] > value && env.part_vif.quiesce_req[parts[i]]) begin
+              env.part_vif.cfg_stop[parts[i]] = 1'b1;
+              env.scoreboard.ending[parts[i]] = 1;
+            end
+          end
+          blh_top_log::info($sformatf("budget written to %0d", value));
         end else begin
           int unsigned p = parts[2+$urandom%(parts.size()-2)];
           env.part_vif.cfg_stop[p] = 1'b1;
