@@ -519,6 +519,7 @@ task abort_at_exit(blh_top_run run, int offset, output int unsigned last_fall);
   longint unsigned raised;
   longint unsigned aborted = 0;
   longint unsigned safe = 0;
+  longint unsigned done_rise = 0;
   bit scan_en_q = 0;
   bit ended = 0;
   string what = (offset < 0) ? "a run at depth 3" :
@@ -547,10 +548,17 @@ task abort_at_exit(blh_top_run run, int offset, output int unsigned last_fall);
       if (aborted != 0 && safe == 0 && env.part_vif.clamp[p] && env.part_vif.reset_req[p]) begin
         safe = env.cycle();
       end
-      ended = env.part_vif.reset_done[p];
+      if (done_rise == 0 && env.part_vif.reset_done[p]) done_rise = env.cycle();
+      ended = (done_rise != 0) && (offset < 0 || aborted != 0);
     end
   join
-  if (offset >= 0) begin
+
+  // An abort after reset_done has risen lets the release complete, so the
+  // 64-cycle bound applies only to an abort that came before the rise
+  if (offset >= 0 && done_rise != 0 && done_rise < aborted) begin
+    blh_top_log::info($sformatf("%s: reset_done rose %0d cycles before the abort", what,
+                                aborted - done_rise));
+  end else if (offset >= 0) begin
     blh_top_log::info($sformatf("%s: clamp and reset_req %0d cycles after the abort", what,
                                 (safe > aborted) ? safe - aborted : 0));
     if (safe == 0 || safe > aborted + 64) begin
