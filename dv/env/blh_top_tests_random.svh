@@ -536,9 +536,11 @@ task traffic_aborts();
 
     // Measure the abort bound from scan and capture states. A CMD_ABORT can
     // wait for the APB port while a short run ends, so check the state again
-    // where the bound starts.
+    // where the bound starts. The release after the reset handshake shows
+    // clamp high with reset_req and reset_done low, as a capture window does,
+    // so a run that has already raised reset_req is left out.
     bounded = bounded && env.part_vif.clamp[p] && !env.part_vif.reset_req[p] &&
-        !env.part_vif.reset_done[p];
+        !env.part_vif.reset_done[p] && !traffic_reset_seen[p];
     if (!bounded) continue;
     while (!(env.part_vif.reset_req[p] && env.part_vif.clamp[p] && !env.part_vif.scan_en[p] &&
              env.part_vif.tp_en[p] == '0) && env.cycle() - start < 200) begin
