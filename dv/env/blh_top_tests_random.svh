@@ -536,9 +536,11 @@ task traffic_aborts();
 
     // Measure the abort bound from scan and capture states. A CMD_ABORT can
     // wait for the APB port while a short run ends, so check the state again
-    // where the bound starts.
+    // where the bound starts. The release after the reset handshake shows
+    // clamp high with reset_req and reset_done low, as a capture window does,
+    // so a run that has already raised reset_req is left out.
     bounded = bounded && env.part_vif.clamp[p] && !env.part_vif.reset_req[p] &&
-        !env.part_vif.reset_done[p];
+        !env.part_vif.reset_done[p] && !traffic_reset_seen[p];
     if (!bounded) continue;
     while (!(env.part_vif.reset_req[p] && env.part_vif.clamp[p] && !env.part_vif.scan_en[p] &&
              env.part_vif.tp_en[p] == '0) && env.cycle() - start < 200) begin
@@ -1406,8 +1408,24 @@ task invariants_random();
         end
         if ($urandom % 2) begin
           int unsigned value = max_cost / 2 + $urandom % (sum_cost + 1);
+
+          // A run above the new budget leaves through the abort exit, so stop
+          // its timing check, again after the write for a run that started
+          foreach (parts[i]) begin
+            if (env.scoreboard.cost[parts[i]] > value) begin
+              env.part_vif.cfg_stop[parts[i]] = 1'b1;
+              env.scoreboard.ending[parts[i]] = 1;
+            end
+          end
           env.apb.write(blh_top_regs::BUDGET, value);
           env.scoreboard.budget_write(value);
+          foreach (parts[i]) begin
+            if (env.scoreboard.cost[parts[i]] > value && env.part_vif.quiesce_req[parts[i]]) begin
+              env.part_vif.cfg_stop[parts[i]] = 1'b1;
+              env.scoreboard.ending[parts[i]] = 1;
+            end
+          end
+          blh_top_log::info($sformatf("budget written to %0d", value));
         end else begin
           int unsigned p = parts[2+$urandom%(parts.size()-2)];
           env.part_vif.cfg_stop[p] = 1'b1;

@@ -694,9 +694,11 @@ module blh_model_tb;
       for (int unsigned p = 0; p < parts; p++) if (running[p] && !held[p]) unheld += run_cost[p];
     endfunction
 
-    // Print a model error; under a mutation print the first few as catches
+    // Count and print a model error; under a mutation print the first few as catches
     int unsigned caught;
-    function void note(string error);
+    function void note(string error, ref int unsigned errors);
+      if (error == "") return;
+      errors++;
       if (mutation == 0) $display("ERROR: %s", error);
       else if (caught++ < 2) $display("  caught: %s", error);
     endfunction
@@ -705,7 +707,6 @@ module blh_model_tb;
     function void step(blh_sched_model model, ref int unsigned errors, ref int unsigned events);
       stub_input_t inputs[$];
       int best;
-      string error;
       if (pipe.exists(now)) begin
         inputs = pipe[now];
         pipe.delete(now);
@@ -726,12 +727,8 @@ module blh_model_tb;
             if (running[p]) abort_due[p] = 1;
             else if (pending[p]) begin
               pending[p] = 0;
-              error = model.on_end(p, 2, 0);
+              note(model.on_end(p, 2, 0), errors);
               events++;
-              if (error != "") begin
-                errors++;
-                note(error);
-              end
             end
           end
           default: budget = inputs[i].value;
@@ -750,12 +747,8 @@ module blh_model_tb;
           admitted = 0;
         end
         if (result != 99) begin
-          error = model.on_end(p, result, admitted);
+          note(model.on_end(p, result, admitted), errors);
           events++;
-          if (error != "") begin
-            errors++;
-            note(error);
-          end
           if (admitted) begin
             running[p] = 0;
             held[p] = 0;
@@ -773,11 +766,7 @@ module blh_model_tb;
       for (int unsigned p = 0; p < parts; p++) begin
         if (running[p] && held[p] && !stopped[p] && $urandom % 3 == 0) begin
           stopped[p] = 1;
-          error = model.on_stopped(p);
-          if (error != "") begin
-            errors++;
-            note(error);
-          end
+          note(model.on_stopped(p), errors);
         end
       end
 
@@ -789,12 +778,8 @@ module blh_model_tb;
         end
         held[best] = 1;
         stopped[best] = 0;
-        error = model.on_hold(best);
+        note(model.on_hold(best), errors);
         events++;
-        if (error != "") begin
-          errors++;
-          note(error);
-        end
       end
       if (budget >= enforced || counted() <= budget) enforced = budget;
 
@@ -809,12 +794,8 @@ module blh_model_tb;
             (!stopped[best] && unheld() + run_cost[best] <= budget)) begin
           held[best] = 0;
           stopped[best] = 0;
-          error = model.on_resume(best);
+          note(model.on_resume(best), errors);
           events++;
-          if (error != "") begin
-            errors++;
-            note(error);
-          end
         end
         return;
       end
@@ -827,17 +808,13 @@ module blh_model_tb;
         end
       end
       if (best >= 0 && (counted() + cost[best] <= enforced || mutation == 2)) begin
-        pending[best] = 0;
-        running[best] = 1;
-        run_cost[best] = cost[best];
+        pending[best]   = 0;
+        running[best]   = 1;
+        run_cost[best]  = cost[best];
         run_class[best] = pending_class[best];
-        run_left[best] = 5 + $urandom % 40;
-        error = model.on_admit(best);
+        run_left[best]  = 5 + $urandom % 40;
+        note(model.on_admit(best), errors);
         events++;
-        if (error != "") begin
-          errors++;
-          note(error);
-        end
       end
     endfunction
   endclass
@@ -863,8 +840,6 @@ module blh_model_tb;
     stub.prio = prio;
     model.configure(16, cost, prio, 0, 64'hFFFF_FFFF);
     for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
-      string error;
-
       // Drive inputs to both
       for (int unsigned p = 0; p < parts; p++) begin
         bit abort_now = $urandom % 400 == 0;
@@ -890,18 +865,10 @@ module blh_model_tb;
 
       // Act, then advance both
       stub.step(model, random_errors, events);
-      error = model.check_invariants();
-      if (error != "") begin
-        random_errors++;
-        stub.note(error);
-      end
+      stub.note(model.check_invariants(), random_errors);
       model.tick();
       if (model.world_count() > most_worlds) most_worlds = model.world_count();
-      error = model.check_progress();
-      if (error != "") begin
-        random_errors++;
-        stub.note(error);
-      end
+      stub.note(model.check_progress(), random_errors);
 
       // Let time pass, so the simulator frees the states the model dropped
       #1;
@@ -928,6 +895,84 @@ module blh_model_tb;
     check(random_errors > 0, "stalled admission not detected");
   endtask
 
+  // Kept run end met by aborts, with the edges of a one-cycle pulse (H' 4)
+  // and L of 5: inputs taken from edge 7, the end leaves at edge 14 and
+  // shows at edge 19
+  task automatic test_kept_end();
+    blh_kept_end_model model;
+    $display("Kept run end and aborts");
+    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
+    check(model.first_taken_edge() == 7 && model.leave_edge() == 14 && model.kept_edge() == 19,
+          "edges of the kept end");
+    model.abort(7);
+    check(model.ends_due() == 1, "abort with nothing pending has no effect");
+    check(model.on_done(19, MODEL_PASS) == "", "kept end with the run's own result");
+    check(model.finish() == "", "nothing more due after a passing kept end");
+
+    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
+    model.abort(7);
+    check(model.on_done(19, MODEL_ABORTED) != "", "kept end with ABORTED caught");
+    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
+    check(model.on_done(18, MODEL_PASS) != "", "kept end on the wrong edge caught");
+    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
+    check(model.finish() != "", "missing kept end caught");
+    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
+    void'(model.on_done(19, MODEL_PASS));
+    check(model.on_done(24, MODEL_PASS) != "", "doubled end caught");
+
+    model = new(4, 5, MODEL_FAIL, 1, 1, MODEL_CRC);
+    model.request(7);
+    model.abort(7);
+    check(model.ends_due() == 1, "abort in the request's cycle drops it");
+    check(model.on_done(19, MODEL_FAIL) == "", "failing kept end");
+    check(model.on_report(MODEL_FAIL, 0) != "", "report with the wrong interval caught");
+
+    model = new(4, 5, MODEL_FAIL, 1, 1, MODEL_CRC);
+    model.request(7);
+    model.abort(5);
+    check(model.request_pending(), "lost abort leaves the request pending behind the report");
+    model.abort(30);
+    check(model.ends_due() == 2, "a later abort cancels the pending request");
+    check(model.on_done(19, MODEL_FAIL) == "", "failing kept end before the cancel");
+    check(model.on_done(31, MODEL_ABORTED) == "", "cancel after the kept end");
+    check(model.on_report(MODEL_FAIL, 1) == "", "kept end's report");
+    check(model.finish() == "", "nothing more due after the cancel");
+
+    model = new(4, 5, MODEL_FAIL, 1, 1, MODEL_CRC);
+    model.request(7);
+    model.abort(8);
+    check(model.on_done(12, MODEL_ABORTED) == "", "cancel ahead of the kept end");
+    check(model.on_report(MODEL_ABORTED, 0) != "", "report for a cancel caught");
+
+    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
+    model.request(7);
+    model.abort(6);
+    check(model.on_done(19, MODEL_PASS) == "", "kept end ahead of the admitted request");
+    check(model.on_done(19 + 20, MODEL_CRC) == "", "admitted request ends after the kept end");
+    check(model.finish() != "", "missing report of the admitted request caught");
+    check(model.on_report(MODEL_CRC, 0) == "" && model.finish() == "", "CRC report");
+    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
+    model.request(7);
+    check(model.on_done(17, MODEL_CRC) != "", "admission before the kept end caught");
+
+    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
+    model.request(7);
+    model.abort(12);
+    check(model.ends_due() == 2 && model.request_state == blh_kept_end_model::REQUEST_CANCELLED,
+          "abort acting before the end leaves cancels");
+    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
+    model.request(7);
+    model.abort(13);
+    check(model.ends_due() == 2 && model.request_state == blh_kept_end_model::REQUEST_OPEN,
+          "later abort may meet the admitted request");
+
+    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
+    check(model.on_status(4, 0) == "", "STATUS before the internal reset is free");
+    check(model.on_status(15, 0) != "", "bit 4 clear before the end was sent caught");
+    check(model.on_status(16, 0) == "", "bit 4 clear after the end was sent");
+    check(model.on_status(18, 1) != "", "bit 4 set again caught");
+  endtask
+
   initial begin
     $display("Reference model self-test, %0d chains, %0d lanes, %0d domains", CHAINS, LANES,
              DOMAINS);
@@ -944,6 +989,7 @@ module blh_model_tb;
     test_run_ate();
     test_scheduler();
     test_scheduler_traffic();
+    test_kept_end();
     if (errors == 0) begin
       $display("PASS: %0d checks", checks);
       $finish;

@@ -1,6 +1,6 @@
 # Scheduler unit test, both builds
 
-include dv/coverage/coverage.mk
+include dv/unit/unit.mk
 
 SCHED_BUILD_DIR ?= build/sched
 # Seeds run in each build, or the one given as SCHED_SEED
@@ -30,6 +30,7 @@ SCHED_TB_DEPS = $(SCHED_TB) \
 	dv/unit/sched/blh_sched_rerequest.svh \
 	dv/unit/sched/blh_sched_cancel_request.svh \
 	dv/unit/sched/blh_sched_prio_write.svh \
+	dv/unit/common/blh_unit_random.svh \
 	dv/model/blh_sched_model.svh
 
 # The scheduler runs carry a reference model whose search is slow at -O0
@@ -37,7 +38,7 @@ SCHED_OPT ?= -O1
 
 SCHED_FLAGS = --binary --timing --assert -Wall -Wno-lint -Wno-style \
 	--build-jobs 2 -j 2 --top-module blh_sched_tb \
-	+incdir+dv/unit/sched +incdir+dv/model rtl/lint_waivers.vlt
+	+incdir+dv/unit/sched +incdir+dv/unit/common +incdir+dv/model rtl/lint_waivers.vlt
 
 .PHONY: test-sched
 
@@ -45,11 +46,7 @@ test-sched: $(addprefix test-sched-,$(SCHED_BUILDS))
 
 $(SCHED_BUILD_DIR)/%/Vblh_sched_tb: $(SCHED_RTL) $(SCHED_TB_DEPS) rtl/build/%/blh_build_pkg.sv \
 		$(COVERAGE_SOURCES)
-	@echo "== build scheduler unit test ($*)"
-	@mkdir -p $(SCHED_BUILD_DIR)/$*
-	$(SCHED_VERILATOR) $(SCHED_FLAGS) $(COVERAGE_FLAGS) $(SIM_FLAGS) \
-		$(call sim_make_flags_at,$(SCHED_OPT)) --Mdir $(SCHED_BUILD_DIR)/$* \
-		rtl/build/$*/blh_build_pkg.sv $(SCHED_RTL) $(SCHED_TB) $(COVERAGE_SOURCES)
+	$(call unit_build,scheduler unit test,$(SCHED_VERILATOR) $(SCHED_FLAGS),$(call sim_make_flags_at,$(SCHED_OPT)),$(SCHED_RTL) $(SCHED_TB))
 
 test-sched-%: $(SCHED_BUILD_DIR)/%/Vblh_sched_tb
 	@for seed in $(SCHED_SEEDS); do \
