@@ -118,9 +118,6 @@ module blh_tb_generic_part
   function automatic logic [MISSION_BUS_W-1:0] fold(input bit ring);
     logic [MISSION_BUS_W-1:0] bus;
     column_t ends[NUM_DOMAINS];
-    // Keep the domain loops of this model rolled. Unrolled, each copied its
-    // chain loops and made most of the top level's generated C++.
-    /*verilator unroll_disable*/
     for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
       ends[d] = state_q[ring][at(d, head_q[ring][d], 0)] ^
           state_q[ring][at(d, head_q[ring][d], len-1)];
@@ -187,7 +184,6 @@ module blh_tb_generic_part
 
     // Capture from the old state of the chain and its neighbour
     capturing = edge_strobe & {NUM_DOMAINS{!scan_en && clamp}};
-    /*verilator unroll_disable*/
     for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
       if (capturing[d]) begin
         for (int unsigned p = 0; p < len; p++) begin
@@ -221,7 +217,6 @@ module blh_tb_generic_part
     end
 
     // Write the changed positions and clear those past len
-    /*verilator unroll_disable*/
     for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
       int unsigned head;
       int unsigned clean;
@@ -250,7 +245,6 @@ module blh_tb_generic_part
     end
 
     // Step the mission reference
-    /*verilator unroll_disable*/
     for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
       if (domain_reset) clear_ring(REFERENCE, d);
       else if (domain_edge[d] && !clamp) mission_step(REFERENCE, d);
@@ -273,7 +267,6 @@ module blh_tb_generic_part
       // Track the domains that still equal the reference. Both step alike
       // when both hold or both take a mission edge, and a reset clears both.
       wrong = 0;
-      /*verilator unroll_disable*/
       for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
         logic flop_mission;
         logic flop_hold;
@@ -328,7 +321,6 @@ module blh_tb_generic_part
     if (por_n && scan_en && (edge_strobe != '0)) begin
       int unsigned next_head;
       next_head = (load_head_q + 1) % MAX_LEN;
-      /*verilator unroll_disable*/
       for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
         for (int unsigned p = len; p + 2 <= load_clean_q; p++) load_q[at(d, next_head, p)] <= '0;
         if (len < MAX_LEN) load_q[at(d, next_head, MAX_LEN-1)] <= '0;
@@ -345,7 +337,6 @@ module blh_tb_generic_part
   always_ff @(posedge clk) begin
     if (load_keep) begin
       logic [NUM_CHAINS-1:0][MAX_LEN-1:0] chains;
-      /*verilator unroll_disable*/
       for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
         for (int unsigned p = 0; p < MAX_LEN; p++) begin
           column_t column;
@@ -363,7 +354,6 @@ module blh_tb_generic_part
       load_errors <= 0;
     end else if (load_check) begin
       column_t differs[NUM_DOMAINS];
-      /*verilator unroll_disable*/
       for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
         differs[d] = '0;
         for (int unsigned p = 0; p < len; p++) begin
