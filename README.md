@@ -134,10 +134,7 @@ minutes of processor time:
 
 The unit testbenches build at `-O0` (`SIM_OPT`), the slice, the scheduler
 unit test and the top level at `-O1`, and every build goes through ccache,
-so the Verilator runtime compiles once per flag set. The generic partition
-model keeps its domain loops rolled (`unroll_disable`), which cuts the small
-top's generated C++ from 83 MB to 17 MB and the processor time of a
-top-level build by about a third.
+so the Verilator runtime compiles once per flag set.
 
 | Target | What it runs |
 |---|---|
@@ -336,6 +333,12 @@ and below the columns, which only M5 crosses. The block's power grid adds a
 macro grid that joins the macros' M4 power pins to its M5 stripes
 (`syn/large/blh_access/pdn.tcl`).
 
+The large `blh_fabric` has 8,356 pins, which need a die perimeter of about
+800 um at the flow's pin spacing, so its die is sized for the pins (220 um
+square) rather than for its cells, which fill 14.7% of it. It is placed
+without the flow's routability mode, which never brought the placement
+overflow below 0.45 in 5,700 iterations.
+
 | Target | What it runs |
 |---|---|
 | `make pnr-slice-small`, `make pnr-slice-large` | The slice block of one build |
@@ -353,56 +356,52 @@ Set `FLOW_HOME` to the flow's `flow` folder. Results go to `build/pnr/`.
 ### Layout results
 
 Every figure below was measured by `make pnr-report` on the named layout,
-after detailed routing, with parasitics extracted from the route. Slack is
-in ps, so a positive figure is met, and TNS is the sum of the negative
-slacks. The small slice, `blh_diag` and `blh_access` are from this
-release's RTL, and `blh_scheduler` from the RTL before the scheduler's last
-timing change, which keeps every cycle at its ports and was proved
-cycle-equivalent to the RTL before it with eqy.
+after detailed routing, with parasitics extracted from the route, and every
+layout is from this release's RTL. Slack is in ps, so a positive figure is
+met, and TNS is the sum of the negative slacks.
 
-| Figure | Small slice | Large `blh_scheduler` | Large `blh_access` | Large `blh_diag` |
-|---|---|---|---|---|
-| Target | `make pnr-slice-small` | `make pnr-central-large-scheduler` | `make pnr-central-large-access` | `make pnr-central-large-diag` |
-| Cells (macros) | 26,082 (0) | 18,230 (0) | 26,674 (4) | 25,046 (0) |
-| Cell area, utilization | 3,569 um2, 44.9% | 2,318 um2, 46.1% | 9,627 um2, 30.5% | 3,347 um2, 45.3% |
-| `clk` setup WNS / TNS, WC | +148.0 / 0 | +34.4 / 0 | +119.8 / 0 | +574.9 / 0 |
-| `clk` setup WNS / TNS, BC | +656.2 / 0 | +819.9 / 0 | +764.9 / 0 | +815.8 / 0 |
-| `clk` hold WNS / TNS, WC | +59.8 / 0 | +53.4 / 0 | +34.8 / 0 | +59.6 / 0 |
-| `clk` hold WNS / TNS, BC | +32.2 / 0 | +34.6 / 0 | +32.2 / 0 | +29.3 / 0 |
-| `tck` setup WNS / TNS, WC and BC | no `tck` | no `tck` | +1161.4 / 0, +1440.1 / 0 | no `tck` |
-| `tck` hold WNS / TNS, WC and BC | no `tck` | no `tck` | +85.5 / 0, +38.5 / 0 | no `tck` |
-| Router DRC violations | 0 | 0 | 0 | 0 |
-| Unrouted nets | 0 | 0 | 0 | 0 |
-| Power, WC and BC | 6.25 mW, 10.00 mW | 2.89 mW, 4.60 mW | 20.1 mW, 28.9 mW | 10.7 mW, 17.3 mW |
-| Hold buffers inserted in CTS | 2,209 | 771 | 3,972 | 2,018 |
-| Ports between blocks flop-to-port | | every one | every one | every one |
+| Figure | Small slice | Large slice | Large `blh_scheduler` | Large `blh_access` | Large `blh_diag` |
+|---|---|---|---|---|---|
+| Target | `make pnr-slice-small` | `make pnr-slice-large` | `make pnr-central-large-scheduler` | `make pnr-central-large-access` | `make pnr-central-large-diag` |
+| Cells (macros) | 26,082 (0) | 36,804 (0) | 18,555 (0) | 26,674 (4) | 25,046 (0) |
+| Cell area, utilization | 3,569 um2, 44.9% | 5,034 um2, 44.9% | 2,360 um2, 46.6% | 9,627 um2, 30.5% | 3,347 um2, 45.3% |
+| `clk` setup WNS / TNS, WC | +148.0 / 0 | +233.1 / 0 | +185.8 / 0 | +119.8 / 0 | +574.9 / 0 |
+| `clk` setup WNS / TNS, BC | +656.2 / 0 | +685.3 / 0 | +856.5 / 0 | +764.9 / 0 | +815.8 / 0 |
+| `clk` hold WNS / TNS, WC | +59.8 / 0 | +47.0 / 0 | +59.9 / 0 | +34.8 / 0 | +59.6 / 0 |
+| `clk` hold WNS / TNS, BC | +32.2 / 0 | +29.5 / 0 | +34.7 / 0 | +32.2 / 0 | +29.3 / 0 |
+| `tck` setup WNS / TNS, WC and BC | no `tck` | no `tck` | no `tck` | +1161.4 / 0, +1440.1 / 0 | no `tck` |
+| `tck` hold WNS / TNS, WC and BC | no `tck` | no `tck` | no `tck` | +85.5 / 0, +38.5 / 0 | no `tck` |
+| Router DRC violations | 0 | 0 | 0 | 0 | 0 |
+| Unrouted nets | 0 | 0 | 0 | 0 | 0 |
+| Power, WC and BC | 6.25 mW, 10.00 mW | 8.86 mW, 14.20 mW | 2.93 mW, 4.67 mW | 20.1 mW, 28.9 mW | 10.7 mW, 17.3 mW |
+| Hold buffers inserted in CTS | 2,209 | 2,626 | 1,752 | 3,972 | 2,018 |
+| Ports between blocks flop-to-port | | | every one | every one | every one |
 
 Hold repair puts most of its buffers on the block ports, where the 40 ps
-margin asks for more than a flop's clock-to-output. The scheduler's
-budget-sum path, which missed in the whole large build's synthesis before
-the scheduler's last timing change, is closed in its layout by the flow's
-resizing and buffering.
+margin asks for more than a flop's clock-to-output. The large slice's hold
+at BC, which missed by 2.7 ps in a layout of older RTL, now has +29.5 ps.
 
 The `blh_access` layout above does not pass. Its four RAM macros were left
 off the block's power grid, and the flow's power-grid check after routing
 failed (PSM-0069). Its figures come from the flow's final report run again
 without that check. The macro grid that joins them was added after that
 run and checked on the floorplan only, where every macro now has its M4 to
-M5 vias. The block's first layout, with the macros placed by
-the flow, failed global routing where a window bank's pins faced the back
-of a table RAM 4 um away. `blh_fabric` and the large slice have not been
-laid out from this release's RTL.
+M5 vias. The block's first layout, with the macros placed by the flow,
+failed global routing where a window bank's pins faced the back of a table
+RAM 4 um away. `blh_fabric` has not been routed (see the known issues).
 
 The small top (`make pnr-small`) was laid out around the routed small slice
-from this release's RTL before the scheduler's last timing change, with the
-floorplan and port budget above. It passed clock tree synthesis with no
-setup violation, and hold repair inserted 1,566 buffers at the 1,413
-endpoints below the 40 ps margin. Global routing ended with no overflow
-(13.1% of the routing resources used), and repair with its parasitics
-found no setup violation and inserted 18 more hold buffers. Detailed
-routing had reached 12.5 GB in its first pass when it was stopped, because
-the machine could not hold it beside the other jobs. So the routed small
-build does not exist, and `make gls-small` has not been run on it.
+from this release's RTL, with the floorplan and port budget above. Clock
+tree synthesis found no setup violation, and hold repair inserted 1,460
+buffers at the 1,336 endpoints below the 40 ps margin. Global routing ended
+with no overflow (13.0% of the routing resources used), and repair with its
+parasitics found no setup violation and inserted 55 more hold buffers at 53
+endpoints. Detailed routing on seven threads needed 20.3 GB, nearly all of
+the machine's memory. Its first pass took 24.5 minutes and left 14,558
+violations, and the second had 8,314 left at 60% when it was stopped, so
+that the test command could run before the end of the working time. So the
+routed small build does not exist, and `make gls-small` has not been run on
+it.
 
 | Large block (`make synth-central-large`) | Cells after synthesis | Port bits between blocks that are not flop-to-port |
 |---|---|---|
@@ -477,26 +476,30 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
 
 - The small top has not been routed (`make pnr-small`). Its runs before the
   slices had fixed positions failed detailed placement in CTS after hold
-  repair. The run on the RTL of commit `4cbaa35` passed CTS and global
-  routing but had no time for detailed routing. The run on this release's
-  RTL (before the scheduler's last timing change) passed CTS with no setup
-  violation and global routing with no overflow (figures under Physical
-  design), and its detailed routing was stopped in the first pass at
-  12.5 GB, because the machine could not hold it beside the other jobs. It
-  needs the machine to itself. The gate-level run on the routed small build
-  (`make gls-small`) has therefore not been done.
-- The large slice has not been laid out from this release's RTL. Its layout
-  from the RTL before the unit port registers, the APB freeze change and
-  the kept run end missed hold at BC by 2.7 ps (TNS -6.5 ps) after
-  detailed routing and met every other target (`make pnr-slice-large`).
+  repair. Its two runs on this release's RTL, the first from the RTL before
+  the scheduler's last timing change, passed CTS with no setup violation
+  and global routing with no overflow. Detailed routing was
+  stopped in both: in its first pass at 12.5 GB, because the machine could
+  not hold it beside the other jobs, and alone on seven threads at 60% of
+  its second pass with 8,314 violations left (14,558 after the first), at
+  a peak of 20.3 GB, for lack of time (figures under Physical design). By
+  those runs it would need about three hours alone on this machine. The gate-level run on the
+  routed small build (`make gls-small`) has therefore not been done.
 - The large `blh_access` layout on this release's RTL (`make
   pnr-central-large-access`) routed with no DRC violation and met every
   timing target, but its RAM macros were left off the block's power grid,
   and the flow's power-grid check failed (PSM-0069). The grid fix has been
   checked on the floorplan only. Its first layout failed global routing
   with congestion, with the macros placed by the flow.
-- `blh_fabric` has not been laid out. It needs about 12 GB in detailed
-  routing, so it must run alone. Every large central block is under the
+- `blh_fabric` has not been routed (`make pnr-central-large-fabric`). Its
+  first layout failed pin placement, because a die sized for 40% of its
+  cells had room for 5,528 of its 8,356 pins. The second, on a 220 um die,
+  failed clock tree synthesis: 8,602 endpoints, nearly every input port's
+  flop, started below the 40 ps hold margin, and hold repair stopped at the
+  flow's buffer limit after 11,986 buffers with hold at -78.2 ps (TNS
+  -5,800 ps) and no setup violation. A smaller die with the pins at one
+  track's spacing, which shortens the clock tree, or a larger buffer limit
+  would be the next step. Every large central block is under the
   50,000-cell limit and flop-to-port after synthesis.
 - The slice test `rerun_limit_full`, which waits out the largest rerun limit
   of 16.8 million cycles, runs in the small build only. It takes about 20
@@ -597,3 +600,21 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
   moved when the RTL around them changes.
 - `blh_clk_ctrl.sv` is at about 600 lines of logic, the split guideline, and
   `dv/gls/blh_gls_tb.v` is about 1,200 lines in one file.
+- Verilator's `unroll_disable` metacomment, placed on the generic partition
+  model's domain loops, also kept the RTL's loops rolled in the same build,
+  which put the package's functions under line coverage, so it is not used.
+  The model's unrolled loops make most of the top level's generated C++.
+- The scheduler's selector loads its above-the-pick mask in every cycle
+  rather than only when it advances. The result is the same (the scheduler
+  is proved cycle-equivalent to its version before the change with eqy),
+  but the flops toggle needlessly.
+- The specification says that bit 4 of `STATUS` reads 1 until a kept run
+  end has been sent, but gives no cycle by which it reads 0 afterwards.
+  `reset_kept_end_abort` checks 1 up to edge H' + 11, that the bit never
+  comes back once clear, and 0 after the ends.
+- `invariants_random` raises its abort in the cycle after it sees a launch,
+  which usually reaches the clock controller after the capture, so it meets
+  an abort between launch and capture in few runs (5 of 40 small seeds).
+  `random_traffic` sets up no X source and writes no register from APB and
+  TAP together. Those corner cases come from `random_traffic`,
+  `abort_sweep`, `bist_x_source`, `ate_random` and `apb_tap_same_cycle`.
