@@ -119,18 +119,17 @@ checks. At the end `.ci/run` prints the processor time of all targets in
 minutes and the wall time. Every target ends with a line `N passed, N failed`.
 
 A whole `.ci/run` of this release, on a fresh clone with an empty HOME
-and eight cores that a synthesis of the large build was also using, passed
-with 192 checks and took 25 minutes 24 seconds of wall time and 179.3
-minutes of processor time:
+and eight cores with no other job, passed with 192 checks and took 26
+minutes 43 seconds of wall time and 183.7 minutes of processor time:
 
 | Target | Wall time | Processor time |
 |---|---|---|
-| `lint` | 343 s | 0.4 min |
-| `elab` | 870 s | 2.1 min |
-| `formal` | 465 s | 14.4 min |
-| `mutants` | 1,224 s | 91.2 min |
-| `test` | 1,472 s | 70.4 min |
-| `coverage` | 29 s | 0.5 min |
+| `lint` | 377 s | 0.4 min |
+| `elab` | 935 s | 2.3 min |
+| `formal` | 476 s | 15.6 min |
+| `mutants` | 849 s | 82.3 min |
+| `test` | 1,542 s | 82.1 min |
+| `coverage` | 38 s | 0.6 min |
 
 The unit testbenches build at `-O0` (`SIM_OPT`), the slice, the scheduler
 unit test and the top level at `-O1`, and every build goes through ccache,
@@ -506,13 +505,13 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
   minutes with coverage in the large build, which the test command cannot
   afford, and the limit's timer has the same width in both builds.
 - `.ci/run` misses its processor-time budget of 160 minutes on eight cores.
-  Its last whole run took 179.3 processor minutes and 25 minutes 24
-  seconds of wall time (figures under Running), against 227.6 minutes and
-  50 minutes 53 seconds for the run before on a more loaded machine.
-  `make mutants` (91 minutes) is the largest part: 98 rows, each of which
-  verilates its testbench again and recompiles the files that its fault
-  changes, and about twenty unmutated builds. On a two-core machine the run
-  would take about 90 minutes.
+  Its last whole run took 183.7 processor minutes and 26 minutes 43
+  seconds of wall time (figures under Running), against 179.3 minutes for
+  the run before, which had fewer top-level tests. `make test` (82.1
+  minutes) and `make mutants` (82.3 minutes, down from 91.2 since a mutant
+  run stops at its first failure and the top-level rows build with the
+  precompiled header) are the largest parts. On a two-core machine the run
+  would take about 95 minutes.
 - Mutant rows M27 and M84 are waived. M27 is a reset value of 1 on the PRPG's
   stage-1 step flag, which acts only while both registers it joins hold 0.
   M84 resets the slice's run registers to all ones. No test at the top can
