@@ -125,7 +125,6 @@ endtask
 // H' + 3, and the guard thaws after edge H' + 8.
 localparam int EDGES_FREEZE = 3;
 localparam int EDGES_RESET = 5;
-localparam int EDGES_SHORT_HIGH = 4;
 localparam int EDGES_FIRST_TAKEN = 3;
 localparam int EDGES_THAW = 8;
 
@@ -176,11 +175,6 @@ function string edges_request_name(int outcome);
     REQUEST_LOST: return "not sampled";
     default: return "taken after the reset";
   endcase
-endfunction
-
-// Edge H' of a pulse of width cycles
-function int edges_high(int width);
-  return (width + 1 > EDGES_SHORT_HIGH) ? width + 1 : EDGES_SHORT_HIGH;
 endfunction
 
 // Record every sm_done of p with its cycle until the generation changes
@@ -242,7 +236,7 @@ endtask
 // wait states. A write goes to RERUN_LIMIT, which the case reads back.
 task edges_first_access(int unsigned access, int width, longint fall);
   int high = width + 1;
-  int high_late = edges_high(width);
+  int high_late = int'(once_edge_high(width));
   bit write = (access == ACCESS_WRITE_RISE || access == ACCESS_WRITE_THAW);
   bit at_thaw = (access == ACCESS_READ_THAW || access == ACCESS_WRITE_THAW);
   bit before_reset = 0;
@@ -341,7 +335,7 @@ endtask
 // EXPECTED_CRC does not match the table, so the partition is never touched.
 task edges_request_case(string side, int edge_number, int width);
   int unsigned q = EDGES_REQUEST_PART;
-  int high_late = edges_high(width);
+  int high_late = int'(once_edge_high(width));
   longint fall;
   int outcome;
   int unsigned ends;
