@@ -23,8 +23,8 @@ Maximum chain length               128           64
 Clock domains per partition ``D``  4             2
 ATE channels each way              32            8
 ATE channel groups ``G`` (8 each)  4             1
-Fabric stages each way             2             1
-Central unit to slice round trip   6 cycles      4 cycles
+Reach stages each way ``S``        2             1
+Central unit to slice round trip   8 cycles      6 cycles
 Test-point enables                 8             8
 Intervals per run                  1 to 16       1 to 16
 Patterns per interval              1 to 4,096    1 to 4,096
@@ -66,32 +66,36 @@ Warm reset
 running while it is low. Both of its edges are synchronized to ``clk``.
 Number the rising edges of ``clk`` from edge 1, the first at which ``rst_n``
 is sampled low, and let edge H be the first at which it is sampled high again
-(a pulse of w cycles has H = w + 1). With H' the larger of H and 4, the steps
-are:
+(a pulse of w cycles has H = w + 1). The freeze reaches every slice through
+its ``S`` reach stages (see `Slices and the round trip`_), so the sequence
+depends on ``S``. With H' the larger of H and 4 + ``S``, the steps are:
 
-========================================================== ============
-Step                                                       After edge
-========================================================== ============
-The guard freezes every partition-facing output            3
-The internal warm reset asserts in every unit and slice    5
-The internal reset of the central units lifts              H' + 2
-Each slice's own reset synchronizer releases the slice     H' + 4
-The guard thaws                                            H' + 8
-========================================================== ============
+=================================================== ============= ========= =========
+Step                                                After edge    Large     Small
+=================================================== ============= ========= =========
+The guard freezes every partition-facing output     3 + S         5         4
+The internal warm reset asserts in every unit       5 + S         7         6
+and slice
+The internal reset of the central units lifts       H' + 2        H' + 2    H' + 2
+Each slice's own reset synchronizer releases the    H' + 4        H' + 4    H' + 4
+slice
+The guard thaws                                     H' + 8        H' + 8    H' + 8
+=================================================== ============= ========= =========
 
-The sequence and its figures are the same in both builds. For a pulse of
-three cycles or more, H' is H, so the guard thaws at most 9 cycles after
-``rst_n`` rises. A shorter pulse is never lost. It runs the whole sequence
-as if ``rst_n`` had been low at edges 1 to 3, so the internal reset asserts
-after ``rst_n`` has risen, lasts one cycle at the central units, and the
-guard thaws after edge 12, which is 11 cycles after the rise for a
-one-cycle pulse and 10 for a two-cycle pulse. A pulse that no edge samples
-low may be missed, or taken as a one-cycle pulse.
+The guard thaws after edge H' + 8 for ``S`` up to 4, and after edge
+H' + 4 + ``S`` for a larger count. For a pulse of 3 + ``S`` cycles or more,
+H' is H, so the guard thaws at most 9 cycles after ``rst_n`` rises. A
+shorter pulse is never lost. It runs the whole sequence as if ``rst_n`` had
+been low at edges 1 to 3 + ``S``, so the internal reset asserts after
+``rst_n`` has risen, lasts one cycle at the central units, and the guard
+thaws after edge 12 + ``S``, which is 11 + ``S`` cycles after the rise for a
+one-cycle pulse and 10 + ``S`` for a two-cycle pulse. A pulse that no edge
+samples low may be missed, or taken as a one-cycle pulse.
 
 A pulse that begins before the guard has thawed from an earlier one keeps it
 frozen. The internal reset is asserted in at least one cycle between the new
-pulse's edges 1 and 6, counted as above, and the guard thaws no later than
-the table gives for the new pulse on its own.
+pulse's edges 1 and 6 + ``S``, counted as above, and the guard thaws no
+later than the table gives for the new pulse on its own.
 
 After ``por_n`` the guard stays frozen, and the internal reset asserted,
 until ``rst_n`` is high and the release steps above have run. During the
@@ -115,11 +119,11 @@ beat in the frozen cycles before the internal reset is the last one of that
 run. A fault report that has not been taken is kept through the reset and
 offered again after it (see `Fault reports`_).
 ``sm_test_req`` and ``sm_abort`` are not sampled while the internal warm
-reset is asserted, and a request or abort taken at edges 1 to 5 is cleared
-with the scheduler state before it takes effect. A request or abort that is
-high only at edges 1 to H' + 2 is therefore lost, and one that is high at
-edge H' + 3 is taken. For a pulse of three cycles or more, this is the
-fourth edge counting edge H as the first.
+reset is asserted, and a request or abort taken at edges 1 to 5 + ``S`` is
+cleared with the scheduler state before it takes effect. A request or abort
+that is high only at edges 1 to H' + 2 is therefore lost, and one that is
+high at edge H' + 3 is taken. For a pulse of 3 + ``S`` cycles or more, this
+is the fourth edge counting edge H as the first.
 
 After release, the partition sequencer of every out-of-service partition
 starts in recovery. Recovery never raises a request whose acknowledge is
@@ -152,40 +156,40 @@ in the slice ends every run it started, and every recovery, with PASS, FAIL,
 ABORTED, BUDGET, QUIESCE_TIMEOUT, RESET_TIMEOUT, ACK_STUCK or RECOVERED.
 
 An end leaves the sequencer in cycle t and then passes the sequencer's done
-flop, the slice's output flop, the fabric stages and the input flop of Diag,
-whose output flop drives ``sm_done``. It shows at the slice's fabric port in
-cycle t + 2 and on ``sm_done`` in cycle t + L, where L =
-``FABRIC_ROUND_TRIP`` / 2 + ``UNIT_PORT_STAGES`` + 2 in ``blh_pkg``. The
+flop, the slice's output flop, the reach stages, the fabric's port flop and
+the input flop of Diag, whose output flop drives ``sm_done``. It shows at the
+slice's fabric port in cycle t + 2 and on ``sm_done`` in cycle t + L, where
+L = ``FABRIC_ROUND_TRIP`` / 2 + ``UNIT_PORT_STAGES`` + 2 = ``S`` + 5. The
 sequencer takes no step while the guard is frozen, so the last end that can
 leave it before a warm reset leaves in the first frozen cycle, the cycle
-after edge 3.
+after edge 3 + ``S``.
 
-===================================================== ========== ==========
-Figure                                                Large      Small
-===================================================== ========== ==========
-L, from the sequencer to ``sm_done``                  6 cycles   5 cycles
-From the slice's fabric port to ``sm_done`` (L - 2)   4 cycles   3 cycles
-Cycles t in which a leaving end is kept (L - 1)       5          4
-Last edge k of a kept end (L + 4)                     10         9
-Edge at which a kept end shows (H' + L + 10)          H' + 16    H' + 15
-===================================================== ========== ==========
+========================================================= ========== ==========
+Figure                                                    Large      Small
+========================================================= ========== ==========
+L, from the sequencer to ``sm_done``                      7 cycles   6 cycles
+From the slice's fabric port to ``sm_done`` (L - 2)       5 cycles   4 cycles
+Cycles t in which a leaving end is kept (L - 1)           6          5
+Last edge k of a kept end (L + 4 + S)                     13         11
+Edge at which a kept end shows (H' + L + 10, S up to 4)   H' + 17    H' + 16
+========================================================= ========== ==========
 
 Let k be the edge, numbered as in `Warm reset`_, that ends the cycle in
 which ``sm_done`` of an end would have been high without the warm reset.
-With r the cycle after edge 5, in which the internal reset asserts, an end
-from the sequencer meets the reset as follows:
+With r the cycle after edge 5 + ``S``, in which the internal reset asserts,
+an end from the sequencer meets the reset as follows:
 
-* k of 5 or less (t no later than r - L - 1): ``sm_done`` shows in its own
-  cycle, before the internal reset, and its report enters its slot at edge
-  k and is kept through the reset. Neither is repeated.
-* k from 6 to L + 4 (t from r - L to r - 2): the reset clears the end on
-  its way, so the guard keeps it. After the thaw the slice sends it once with
-  its result and failing-interval bitmap, and ``sm_done`` is high in the
-  cycle that ends at edge H' + L + 10, which is L + 1 cycles after the first
-  cycle in which the guard is no longer frozen. Its report follows as for
-  any end.
-* k above L + 4: the end had not left the sequencer at the freeze, and the
-  run's state at the freeze decides, as given below.
+* k of 5 + ``S`` or less (t no later than r - L - 1): ``sm_done`` shows in
+  its own cycle, before the internal reset, and its report enters its slot
+  at edge k and is kept through the reset. Neither is repeated.
+* k from 6 + ``S`` to L + 4 + ``S`` (t from r - L to r - 2): the reset clears
+  the end on its way, so the guard keeps it. After the thaw the slice sends
+  it once with its result and failing-interval bitmap, and ``sm_done`` is
+  high L + 1 cycles after the first cycle in which the guard is no longer
+  frozen, in the cycle that ends at edge H' + L + 10 for ``S`` up to 4. Its
+  report follows as for any end.
+* k above L + 4 + ``S``: the end had not left the sequencer at the freeze,
+  and the run's state at the freeze decides, as given below.
 
 A run that is out of service at the freeze ends once through recovery, with
 RECOVERED, or with RESET_TIMEOUT if a reset wait of the recovery expires. A
@@ -201,8 +205,8 @@ admitted in the scheduler, a run whose snapshot or start is under way, and a
 run in its quiesce wait.
 
 An end from the scheduler never passes the guard. It shows, with its
-report, when its ``sm_done`` comes at edge 5 or earlier, and is dropped with
-the run otherwise.
+report, when its ``sm_done`` comes at edge 5 + ``S`` or earlier, and is
+dropped with the run otherwise.
 
 This gives for each result:
 
@@ -245,22 +249,57 @@ Slices and the round trip
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each partition has its own slice, which holds the partition's sequencers and
-drives the partition ports from its guard. Every signal between a central
-unit (Access, the scheduler or Diag) and a slice passes the fabric's stages
-and a flop at each edge of the slice. An answer from a slice therefore
-reaches a central unit no sooner than one round trip after the request left
-it (see `Builds`_). A central unit registers every input from another
-central unit, the fabric included, before any logic, so a central unit acts
-on slice status one cycle after the round trip. ``phase_ref`` travels with
-the fabric's control stages,
-so every slice sees it equally late and counts its phase from it. Aborts,
-holds, resumes, table prefetches, fail-record credits and ATE credits all
-pay the round trip, and the bounds in this document include it.
+drives the partition ports from its guard. A slice sits beside its
+partition, which can be far from the central units, so every signal between
+the fabric and a slice passes ``S`` reach stages (``FABRIC_STAGES`` in the
+build package) each way. The reach stages are a small module of their own,
+one per slice, that the integrator places along the slice's route. Every
+slice has the same count, and any count of one or more is legal. The fabric
+block registers each of its slice-facing ports, and the slice registers
+each of its fabric-facing ports, so one way from a central unit's flop to
+the first logic of a slice takes ``S`` + 2 cycles, and the round trip is
+
+    ``FABRIC_ROUND_TRIP`` = 2 (``S`` + 1) + 2 = 2 ``S`` + 4 cycles.
+
+An answer from a slice therefore reaches a central unit no sooner than one
+round trip after the request left it. A central unit registers every input
+from another central unit, the fabric included, before any logic, so a
+central unit acts on slice status one cycle after the round trip.
+``phase_ref`` travels with the fabric's control stages through the same
+reach stages, so every slice sees it ``S`` + 2 cycles late and counts its
+phase from it. Aborts, holds, resumes, table prefetches, fail-record credits
+and ATE credits all pay the round trip, and the bounds in this document
+include it. Every window that depends on the round trip follows ``S`` and
+is given below in terms of it or of ``FABRIC_ROUND_TRIP``:
+
+=============================================== ==========================================
+Window                                          Length
+=============================================== ==========================================
+Clock controller's lead on the phase reference  ``S`` + 2 cycles
+Run end from the sequencer to ``sm_done`` (L)   ``S`` + 5 cycles
+No admission after the internal reset lifts     ``FABRIC_ROUND_TRIP`` + 3 cycles
+Stopped status ignored after a hold change      ``FABRIC_ROUND_TRIP`` + 3 cycles
+ATE skid buffer and credits per slice           2 ** ceil(log2(``FABRIC_ROUND_TRIP`` + 2))
+                                                words
+Abort from ``sm_abort`` to the clock controller ``S`` + 4 cycles
+Warm reset freeze and thaw                      See `Warm reset`_
+=============================================== ==========================================
+
+The guard freeze travels to each slice through the slice's reach stages
+beside its control, and every reach stage of the freeze resets to frozen on
+``por_n``. The reset controller leads the internal reset by 2 + ``S``
+cycles, so every slice guard is frozen for at least 2 cycles before its
+slice's internal reset asserts, and thaws no sooner than 4 cycles after its
+slice's reset synchronizer releases. Access takes the freeze through the
+same number of stages, so the register file and every slice guard freeze
+and thaw in the same cycle, and the shadow window RAM port, which takes no
+access from the freeze on, has the same lead.
 
 Each slice synchronizes ``por_n`` and the internal warm reset on its own, so
 a slice leaves reset after the central units (see `Warm reset`_). The
 guarded and recovering status that the scheduler reads resets to set in
-every fabric stage and in the slice's output flop. After any reset a
+every reach stage, in the fabric's port flop and in the slice's output
+flop. After any reset a
 partition is therefore not admitted before its slice's own status has
 arrived, and for up to one round trip after the internal reset lifts, bits 4
 and 5 of the partition's ``STATUS`` register read 1.
@@ -788,8 +827,8 @@ holds and resumes as well as for admissions, from the cycle given under
 `Budget`_.
 
 After the internal warm reset releases, the scheduler admits nothing for a
-round trip (see `Builds`_) plus three cycles, which is 7 cycles in the small
-build and 9 in the large build. Slice status that crossed the fabric before
+round trip (see `Builds`_) plus three cycles, which is 9 cycles in the small
+build and 11 in the large build. Slice status that crossed the fabric before
 the reset is never trusted, so a request taken in the first cycle after
 release does not reach a guarded or recovering partition. Requests taken
 during that time stay pending.
@@ -911,12 +950,12 @@ thaws. The run then ends through
 recovery with RECOVERED, and recovery raises ``reset_req`` within 64 cycles
 of the thaw unless ``reset_done`` is still high from before the reset.
 The thaw comes after edge H' + 8 of the warm reset, at most 9 cycles after
-``rst_n`` rises for a pulse of three cycles or more and 11 cycles for a
-one-cycle pulse (see `Warm reset`_).
+``rst_n`` rises for a pulse of 3 + ``S`` cycles or more and 11 + ``S``
+cycles for a one-cycle pulse (see `Warm reset`_).
 
-An abort from ``sm_abort`` reaches the slice's clock controller in the 4th
-cycle after the abort input in the small build and the 5th in the large
-build, counting the input cycle as 0. An enable window that is open at the
+An abort from ``sm_abort`` reaches the slice's clock controller in cycle
+``S`` + 4 after the abort input, the 5th in the small build and the 6th in
+the large build, counting the input cycle as 0. An enable window that is open at the
 partition in that cycle completes, and from the next cycle on no new pulse
 starts.
 
@@ -943,19 +982,19 @@ first cycle in which the port shows the request change (or would show it,
 for a wait before a request) and T the timeout value, ``sm_done`` is high
 in cycle s + T + L for a wait that opens with a request change and in
 cycle s + T + L - 1 for a wait before a request. The examples are for the
-small build (L = 5), and the large build shows each ``sm_done`` one cycle
+small build (L = 6), and the large build shows each ``sm_done`` one cycle
 later.
 
 =============== ====================================== === ====== ===========
 Result          Wait, with its port change in cycle s  T   Expiry ``sm_done``
 =============== ====================================== === ====== ===========
-QUIESCE_TIMEOUT ``quiesce_req`` rises in cycle 100,    64  163    169
+QUIESCE_TIMEOUT ``quiesce_req`` rises in cycle 100,    64  163    170
                 ``quiesce_ack`` never rises
-ACK_STUCK       ``quiesce_req`` falls at release in    64  163    169
+ACK_STUCK       ``quiesce_req`` falls at release in    64  163    170
                 cycle 100, ``quiesce_ack`` stays high
-ACK_STUCK       ``quiesce_ack`` high before the        64  161    168
+ACK_STUCK       ``quiesce_ack`` high before the        64  161    169
                 request, which would show in cycle 100
-RESET_TIMEOUT   ``reset_req`` rises in cycle 100,      60  159    165
+RESET_TIMEOUT   ``reset_req`` rises in cycle 100,      60  159    166
                 ``reset_done`` never rises
 =============== ====================================== === ====== ===========
 
@@ -1037,10 +1076,10 @@ A warm reset never splits a transfer. The register file takes no transfer
 from the cycle the guard freezes until it thaws, and a transfer is either
 carried out and completed before the internal reset or carried out once after
 it. Counting as the first the first rising edge of ``clk`` at which ``rst_n``
-is sampled low, the guard freezes after the third edge. A transfer that finds
-the register file free is taken at the end of its first access cycle, so one
-whose first access cycle ends at the third edge or earlier is taken before
-the freeze. The two cases are:
+is sampled low, the guard freezes after edge 3 + ``S``. A transfer that
+finds the register file free is taken at the end of its first access cycle,
+so one whose first access cycle ends at edge 3 + ``S`` or earlier is taken
+before the freeze. The two cases are:
 
 * A transfer that the register file took before the freeze completes with
   its normal waits in the frozen cycles before the internal reset asserts.
@@ -1055,7 +1094,7 @@ the freeze. The two cases are:
   the entry keeps its earlier contents.
 
 ``PREADY`` is never high from the cycle the internal reset asserts until the
-guard thaws. When ``rst_n`` stays low for at least 6 cycles, a transfer whose
+guard thaws. When ``rst_n`` stays low for at least 6 + ``S`` cycles, a transfer whose
 ``PREADY`` comes while ``rst_n`` is still low was therefore carried out before
 the reset, and one whose ``PREADY`` comes after ``rst_n`` rises was carried
 out after it.
