@@ -16,10 +16,14 @@ package blh_pkg;
   localparam int unsigned LEN_W = $clog2(MAX_CHAIN_LEN);
   localparam int unsigned DOMAIN_W = (NUM_DOMAINS > 1) ? $clog2(NUM_DOMAINS) : 1;
 
-  // Central unit to slice and back: fabric stages both ways and the slice's two boundary flops
-  localparam int unsigned FABRIC_ROUND_TRIP = 2 * FABRIC_STAGES + 2;
+  // The fabric block registers every slice-facing port, one flop each way
+  localparam int unsigned FABRIC_PORT_STAGES = 1;
 
-  // One way from a central flop to the first slice logic, fabric stages and boundary flop
+  // Central unit to slice and back: the fabric's port flops and the reach stages both ways, and
+  // the slice's two boundary flops
+  localparam int unsigned FABRIC_ROUND_TRIP = 2 * (FABRIC_PORT_STAGES + FABRIC_STAGES) + 2;
+
+  // One way from a central flop to the first slice logic
   localparam int unsigned FABRIC_ONE_WAY = FABRIC_ROUND_TRIP / 2;
 
   // Between two central units the sender drives the port from a flop and the receiver
@@ -33,13 +37,17 @@ package blh_pkg;
   localparam int unsigned CENTRAL_ROUND_TRIP = FABRIC_ROUND_TRIP + UNIT_PORT_STAGES;
 
   // Warm reset margins at the slice's flops, and the counts at the reset controller that give
-  // them. The controller's freeze flop leads its count by the cycle that the slice's boundary
-  // flop takes, and the release reaches the slice flops through the slice's own synchronizer.
+  // them. The freeze reaches the slice through the reach stages and the slice's boundary flop,
+  // and the controller's freeze flop leads its count by the boundary flop's cycle. The release
+  // reaches the slice flops through the slice's own synchronizer, so the controller can drop
+  // the freeze that many cycles early, but never in the cycle of the release.
   localparam int unsigned RESET_SYNC_STAGES = 2;
   localparam int unsigned SLICE_FREEZE_LEAD = 2;
   localparam int unsigned SLICE_FREEZE_TRAIL = 4;
-  localparam int unsigned RESET_FREEZE_LEAD = SLICE_FREEZE_LEAD;
-  localparam int unsigned RESET_FREEZE_TRAIL = SLICE_FREEZE_TRAIL + RESET_SYNC_STAGES - 1;
+  localparam int unsigned RESET_FREEZE_LEAD = SLICE_FREEZE_LEAD + FABRIC_STAGES;
+  localparam int unsigned RESET_FREEZE_TRAIL =
+      (SLICE_FREEZE_TRAIL + RESET_SYNC_STAGES > FABRIC_STAGES + 2) ?
+      SLICE_FREEZE_TRAIL + RESET_SYNC_STAGES - 1 - FABRIC_STAGES : 1;
 
   // A run end from the partition sequencer to sm_done: the sequencer's done flop, the slice's
   // output flop and the fabric stages, Diag's input flop and its done flop

@@ -7,6 +7,12 @@ package blh_build_pkg;
   localparam int unsigned MAX_CHAIN_LEN = 128;
   localparam int unsigned NUM_DOMAINS = 4;
   localparam int unsigned NUM_CHANNELS = 32;
+  // Reach stages each way between the fabric and every slice. A test build may set another
+  // count of one or more.
+`ifdef BLH_FABRIC_STAGES
+  localparam int unsigned FABRIC_STAGES = `BLH_FABRIC_STAGES;
+`else
   localparam int unsigned FABRIC_STAGES = 2;
+`endif
 
 endpackage
