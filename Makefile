@@ -9,6 +9,11 @@ CHK_LIST := rtl/blh_chk.f
 WAIVERS := rtl/lint_waivers.vlt
 BUILD_DIR := build
 
+# Reach stages each way for lint and elab, empty for each build's own count
+FABRIC_STAGES ?=
+STAGE_DEFINES := $(if $(FABRIC_STAGES),-DBLH_FABRIC_STAGES=$(FABRIC_STAGES))
+ELAB_SUFFIX := $(if $(FABRIC_STAGES),-stages$(FABRIC_STAGES))
+
 # Common-block testbenches, each as NAME or NAME:BUILD
 COMMON_TESTS ?= \
 	blh_fifo_tb \
@@ -70,11 +75,11 @@ lint: $(LINT_VERILATOR) $(LINT_SLANG)
 
 $(LINT_VERILATOR): lint-verilator-%:
 	@echo "=== lint $* build: verilator"
-	verilator --lint-only -Wall $(WAIVERS) -f rtl/blh_lbist_$*.f -f $(CHK_LIST) --top-module $(TOP)
+	verilator --lint-only -Wall $(STAGE_DEFINES) $(WAIVERS) -f rtl/blh_lbist_$*.f -f $(CHK_LIST) --top-module $(TOP)
 
 $(LINT_SLANG): lint-slang-%:
 	@echo "=== lint $* build: slang"
-	slang -Werror -f rtl/blh_lbist_$*.f -f $(CHK_LIST) --top $(TOP)
+	slang -Werror $(STAGE_DEFINES) -f rtl/blh_lbist_$*.f -f $(CHK_LIST) --top $(TOP)
 
 # Run the self-checking tests
 test:
@@ -89,12 +94,12 @@ test-common:
 elab: $(ELAB)
 
 $(ELAB): elab-%:
-	@echo "=== elab $* build"
-	@mkdir -p $(BUILD_DIR)/elab/$*
-	BLH_BUILD=$* BLH_LIST=rtl/blh_lbist_$*.f BLH_TOP=$(TOP) BLH_OUT=$(BUILD_DIR)/elab/$* \
-	  TMPDIR=/tmp yosys -q -l $(BUILD_DIR)/elab/$*/yosys.log -c scripts/elab.tcl \
-	  || { tail -n 25 $(BUILD_DIR)/elab/$*/yosys.log; exit 1; }
-	@echo "=== elab $* build: clean, report in $(BUILD_DIR)/elab/$*/stat.txt"
+	@echo "=== elab $* build$(if $(FABRIC_STAGES), with $(FABRIC_STAGES) reach stages)"
+	@mkdir -p $(BUILD_DIR)/elab/$*$(ELAB_SUFFIX)
+	BLH_BUILD=$* BLH_LIST=rtl/blh_lbist_$*.f BLH_TOP=$(TOP) BLH_OUT=$(BUILD_DIR)/elab/$*$(ELAB_SUFFIX) \
+	  BLH_DEFINES="$(STAGE_DEFINES)" TMPDIR=/tmp yosys -q -l $(BUILD_DIR)/elab/$*$(ELAB_SUFFIX)/yosys.log \
+	  -c scripts/elab.tcl || { tail -n 25 $(BUILD_DIR)/elab/$*$(ELAB_SUFFIX)/yosys.log; exit 1; }
+	@echo "=== elab $* build: clean, report in $(BUILD_DIR)/elab/$*$(ELAB_SUFFIX)/stat.txt"
 
 # Run every row of the mutant table against its test or proof
 mutants:

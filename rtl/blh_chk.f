@@ -1,6 +1,7 @@
 rtl/chk/blh_access_chk.sv
 rtl/chk/blh_diag_chk.sv
 rtl/chk/blh_fabric_chk.sv
+rtl/chk/blh_reach_stage_chk.sv
 rtl/chk/blh_fifo_chk.sv
 rtl/chk/blh_part_seq_chk.sv
 rtl/chk/blh_pat_drain_chk.sv

@@ -30,6 +30,7 @@ rtl/fabric/blh_fabric_record.sv
 rtl/fabric/blh_fabric_prefetch.sv
 rtl/fabric/blh_fabric_ate.sv
 rtl/fabric/blh_fabric.sv
+rtl/fabric/blh_reach_stage.sv
 rtl/slice/blh_part_guard.sv
 rtl/slice/blh_part_seq.sv
 rtl/slice/blh_prpg.sv

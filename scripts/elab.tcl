@@ -16,7 +16,11 @@ foreach macro {fakeram7_256x256 fakeram7_256x32 fakeram7_64x256} {
 
 # Read the design as synthesis does
 yosys log "Reading $file_list with top $top"
-yosys read_slang -D SYNTHESIS --ignore-assertions -f $file_list --top $top
+set defines {}
+if {[info exists ::env(BLH_DEFINES)]} {
+  set defines $::env(BLH_DEFINES)
+}
+yosys read_slang -D SYNTHESIS {*}$defines --ignore-assertions -f $file_list --top $top
 yosys hierarchy -check -top $top
 yosys proc
 

@@ -178,10 +178,10 @@ module blh_fabric_chk
     // Words reach a slice only while its ATE run is active
     ate_in_only_to_active :
     assert property (fabric_slice_down[p].ate_in.valid |-> $past(
-        up_q[p].status.ate_active, FABRIC_STAGES
+        up_q[p].status.ate_active, FABRIC_PORT_STAGES
     ));
 
-    // Status stages come out of reset showing the slice as not free
+    // Status flops come out of reset showing the slice as not free
     status_not_free_after_reset :
     assert property ($rose(rst_n) |-> up_q[p].status.guarded && up_q[p].status.recovering);
 

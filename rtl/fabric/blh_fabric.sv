@@ -50,7 +50,7 @@ module blh_fabric
 
   // Register the owner settings and table replies from Access before any
   // logic. The snapshot words and global settings go straight into their
-  // fabric stages.
+  // output flops.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       access_fabric_ate_owner_q <= '0;
@@ -61,12 +61,12 @@ module blh_fabric
     end
   end
 
-  // Stage every bus in both directions. The status stages reset to guarded
-  // and recovering, so the scheduler sees no slice as free until the slice's
-  // own status has come through.
+  // Register every slice bus at the port, one flop each way. The up flops
+  // reset to guarded and recovering, so the scheduler sees no slice as free
+  // until the slice's own status has come through the reach stages.
   for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_slice_pipe
     blh_pipe #(
-        .STAGES     (FABRIC_STAGES),
+        .STAGES     (FABRIC_PORT_STAGES),
         .data_t     (blh_slice_up_t),
         .RESET_VALUE(SLICE_UP_RESET)
     ) u_up_pipe (
@@ -77,7 +77,7 @@ module blh_fabric
     );
 
     blh_pipe #(
-        .STAGES(FABRIC_STAGES),
+        .STAGES(FABRIC_PORT_STAGES),
         .data_t(blh_slice_down_t)
     ) u_down_pipe (
         .clk     (clk),
@@ -94,10 +94,10 @@ module blh_fabric
   end
 
   // Broadcast the snapshot stream and the global settings. The snapshot
-  // words take as many stages as the controls, so they reach a slice ahead
+  // words take as many flops as the controls, so they reach a slice ahead
   // of the start that follows them.
   blh_pipe #(
-      .STAGES(FABRIC_STAGES),
+      .STAGES(FABRIC_PORT_STAGES),
       .data_t(blh_snap_word_t)
   ) u_snap_pipe (
       .clk     (clk),
@@ -107,7 +107,7 @@ module blh_fabric
   );
 
   blh_pipe #(
-      .STAGES(FABRIC_STAGES),
+      .STAGES(FABRIC_PORT_STAGES),
       .data_t(blh_glb_cfg_t)
   ) u_glb_cfg_pipe (
       .clk     (clk),
@@ -116,10 +116,10 @@ module blh_fabric
       .pipe_out(fabric_slice_glb_cfg)
   );
 
-  // Carry the phase reference with the control stages, so every slice sees
-  // it with the same latency as its controls
+  // Carry the phase reference with the controls, so every slice sees it
+  // with the same latency as its controls
   blh_pipe #(
-      .STAGES(FABRIC_STAGES),
+      .STAGES(FABRIC_PORT_STAGES),
       .data_t(logic)
   ) u_phase_ref_pipe (
       .clk     (clk),

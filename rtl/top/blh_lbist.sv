@@ -100,12 +100,21 @@ module blh_lbist
   blh_record_msg_t fabric_diag_record;
   logic diag_fabric_record_credit;
 
-  // Fabric to slices
-  blh_slice_down_t [NUM_PARTITIONS-1:0] fabric_slice_down;
-  blh_slice_up_t [NUM_PARTITIONS-1:0] slice_fabric_up;
-  blh_snap_word_t fabric_slice_snap_word;
-  blh_glb_cfg_t fabric_slice_glb_cfg;
-  logic fabric_slice_phase_ref;
+  // Fabric to reach stages
+  blh_slice_down_t [NUM_PARTITIONS-1:0] fabric_reach_down;
+  blh_slice_up_t [NUM_PARTITIONS-1:0] reach_fabric_up;
+  blh_snap_word_t fabric_reach_snap_word;
+  blh_glb_cfg_t fabric_reach_glb_cfg;
+  logic fabric_reach_phase_ref;
+
+  // Reach stages to slices
+  blh_slice_down_t [NUM_PARTITIONS-1:0] reach_slice_down;
+  blh_slice_up_t [NUM_PARTITIONS-1:0] slice_reach_up;
+  blh_snap_word_t [NUM_PARTITIONS-1:0] reach_slice_snap_word;
+  blh_glb_cfg_t [NUM_PARTITIONS-1:0] reach_slice_glb_cfg;
+  logic [NUM_PARTITIONS-1:0] reach_slice_phase_ref;
+  logic [NUM_PARTITIONS-1:0] reach_slice_guard_freeze;
+  logic reach_access_guard_freeze;
 
   // Warm reset sequencer. The central units take the power-on reset from its
   // synchronizer, and each slice synchronizes its own.
@@ -121,12 +130,25 @@ module blh_lbist
       .guard_freeze(reset_guard_freeze)
   );
 
+  // Delay the freeze to Access by the slices' reach stages, so Access and
+  // every slice guard freeze and thaw in the same cycle
+  blh_pipe #(
+      .STAGES     (FABRIC_STAGES),
+      .data_t     (logic),
+      .RESET_VALUE(1'b1)
+  ) u_access_freeze_pipe (
+      .clk     (clk),
+      .rst_n   (reset_core_por_n),
+      .pipe_in (reset_guard_freeze),
+      .pipe_out(reach_access_guard_freeze)
+  );
+
   // Register access
   blh_access u_access (
       .clk                      (clk),
       .por_n                    (reset_core_por_n),
       .rst_n                    (reset_core_rst_n),
-      .guard_freeze             (reset_guard_freeze),
+      .guard_freeze             (reach_access_guard_freeze),
       .PSEL                     (PSEL),
       .PENABLE                  (PENABLE),
       .PWRITE                   (PWRITE),
@@ -231,12 +253,34 @@ module blh_lbist
       .ate_out_valid            (ate_out_valid),
       .ate_out_ready            (ate_out_ready),
       .ate_out_data             (ate_out_data),
-      .fabric_slice_down        (fabric_slice_down),
-      .slice_fabric_up          (slice_fabric_up),
-      .fabric_slice_snap_word   (fabric_slice_snap_word),
-      .fabric_slice_glb_cfg     (fabric_slice_glb_cfg),
-      .fabric_slice_phase_ref   (fabric_slice_phase_ref)
+      .fabric_slice_down        (fabric_reach_down),
+      .slice_fabric_up          (reach_fabric_up),
+      .fabric_slice_snap_word   (fabric_reach_snap_word),
+      .fabric_slice_glb_cfg     (fabric_reach_glb_cfg),
+      .fabric_slice_phase_ref   (fabric_reach_phase_ref)
   );
+
+  // Reach stages along each slice's route, with the guard freeze beside the
+  // fabric's buses
+  for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_reach
+    blh_reach_stage u_reach (
+        .clk                     (clk),
+        .por_n                   (reset_core_por_n),
+        .rst_n                   (reset_core_rst_n),
+        .fabric_reach_down       (fabric_reach_down[partition]),
+        .reach_slice_down        (reach_slice_down[partition]),
+        .fabric_reach_snap_word  (fabric_reach_snap_word),
+        .reach_slice_snap_word   (reach_slice_snap_word[partition]),
+        .fabric_reach_glb_cfg    (fabric_reach_glb_cfg),
+        .reach_slice_glb_cfg     (reach_slice_glb_cfg[partition]),
+        .fabric_reach_phase_ref  (fabric_reach_phase_ref),
+        .reach_slice_phase_ref   (reach_slice_phase_ref[partition]),
+        .reset_reach_guard_freeze(reset_guard_freeze),
+        .reach_slice_guard_freeze(reach_slice_guard_freeze[partition]),
+        .slice_reach_up          (slice_reach_up[partition]),
+        .reach_fabric_up         (reach_fabric_up[partition])
+    );
+  end
 
   // One slice per partition, each told its index on a tied port
   for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_slice
@@ -245,12 +289,12 @@ module blh_lbist
         .rst_n                   (reset_core_rst_n),
         .por_n                   (por_n),
         .top_slice_part_index    (PART_W'(partition)),
-        .reset_slice_guard_freeze(reset_guard_freeze),
-        .fabric_slice_phase_ref  (fabric_slice_phase_ref),
-        .fabric_slice_snap_word  (fabric_slice_snap_word),
-        .fabric_slice_glb_cfg    (fabric_slice_glb_cfg),
-        .fabric_slice_down       (fabric_slice_down[partition]),
-        .slice_fabric_up         (slice_fabric_up[partition]),
+        .reset_slice_guard_freeze(reach_slice_guard_freeze[partition]),
+        .fabric_slice_phase_ref  (reach_slice_phase_ref[partition]),
+        .fabric_slice_snap_word  (reach_slice_snap_word[partition]),
+        .fabric_slice_glb_cfg    (reach_slice_glb_cfg[partition]),
+        .fabric_slice_down       (reach_slice_down[partition]),
+        .slice_fabric_up         (slice_reach_up[partition]),
         .part_scan_in            (part_scan_in[partition]),
         .part_scan_out           (part_scan_out[partition]),
         .part_scan_en            (part_scan_en[partition]),
