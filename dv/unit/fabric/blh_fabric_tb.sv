@@ -8,13 +8,16 @@ module blh_fabric_tb;
   localparam int unsigned G = NUM_GROUPS;
   localparam int unsigned TABLE_LATENCY = 3;
   localparam int unsigned DRAIN_LIMIT = 5000;
+  // Cycles from a central input to the slice model, and back
+  localparam int unsigned ONE_WAY = FABRIC_PORT_STAGES + FABRIC_STAGES;
   // A slice still sees words for two crossings after its run ends
-  localparam int unsigned ATE_STALE_CYCLES = 2 * FABRIC_STAGES + 2;
+  localparam int unsigned ATE_STALE_CYCLES = 2 * ONE_WAY + 2;
 
   logic clk;
+  logic por_n;
   logic rst_n;
   logic phase_ref;
-  logic fabric_slice_phase_ref;
+  logic fabric_reach_phase_ref;
   blh_slice_ctrl_t [P-1:0] sched_fabric_ctrl;
   logic [P-1:0] diag_fabric_rerun_grant;
   blh_snap_word_t access_fabric_snap_word;
@@ -32,38 +35,67 @@ module blh_fabric_tb;
   logic [G-1:0] ate_out_valid;
   logic [G-1:0] ate_out_ready;
   logic [G-1:0][GROUP_W-1:0] ate_out_data;
-  blh_slice_down_t [P-1:0] fabric_slice_down;
-  blh_slice_up_t [P-1:0] slice_fabric_up;
-  blh_snap_word_t fabric_slice_snap_word;
-  blh_glb_cfg_t fabric_slice_glb_cfg;
+  blh_slice_down_t [P-1:0] fabric_reach_down;
+  blh_slice_up_t [P-1:0] reach_fabric_up;
+  blh_snap_word_t fabric_reach_snap_word;
+  blh_glb_cfg_t fabric_reach_glb_cfg;
+  logic [P-1:0] reset_reach_guard_freeze;
+  blh_slice_down_t [P-1:0] reach_slice_down;
+  blh_slice_up_t [P-1:0] slice_reach_up;
+  blh_snap_word_t [P-1:0] reach_slice_snap_word;
+  blh_glb_cfg_t [P-1:0] reach_slice_glb_cfg;
+  logic [P-1:0] reach_slice_phase_ref;
+  logic [P-1:0] reach_slice_guard_freeze;
 
   blh_fabric dut (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .phase_ref                (phase_ref),
-      .sched_fabric_ctrl        (sched_fabric_ctrl),
-      .diag_fabric_rerun_grant  (diag_fabric_rerun_grant),
-      .access_fabric_snap_word  (access_fabric_snap_word),
-      .access_fabric_glb_cfg    (access_fabric_glb_cfg),
-      .access_fabric_ate_owner  (access_fabric_ate_owner),
-      .fabric_access_table_req  (fabric_access_table_req),
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .phase_ref                 (phase_ref),
+      .sched_fabric_ctrl         (sched_fabric_ctrl),
+      .diag_fabric_rerun_grant   (diag_fabric_rerun_grant),
+      .access_fabric_snap_word   (access_fabric_snap_word),
+      .access_fabric_glb_cfg     (access_fabric_glb_cfg),
+      .access_fabric_ate_owner   (access_fabric_ate_owner),
+      .fabric_access_table_req   (fabric_access_table_req),
       .access_fabric_table_credit(access_fabric_table_credit),
-      .access_fabric_table_rsp  (access_fabric_table_rsp),
-      .fabric_central_status    (fabric_central_status),
-      .fabric_diag_record       (fabric_diag_record),
-      .diag_fabric_record_credit(diag_fabric_record_credit),
-      .ate_in_valid             (ate_in_valid),
-      .ate_in_ready             (ate_in_ready),
-      .ate_in_data              (ate_in_data),
-      .ate_out_valid            (ate_out_valid),
-      .ate_out_ready            (ate_out_ready),
-      .ate_out_data             (ate_out_data),
-      .fabric_slice_down        (fabric_slice_down),
-      .slice_fabric_up          (slice_fabric_up),
-      .fabric_slice_snap_word   (fabric_slice_snap_word),
-      .fabric_slice_glb_cfg     (fabric_slice_glb_cfg),
-      .fabric_slice_phase_ref   (fabric_slice_phase_ref)
+      .access_fabric_table_rsp   (access_fabric_table_rsp),
+      .fabric_central_status     (fabric_central_status),
+      .fabric_diag_record        (fabric_diag_record),
+      .diag_fabric_record_credit (diag_fabric_record_credit),
+      .ate_in_valid              (ate_in_valid),
+      .ate_in_ready              (ate_in_ready),
+      .ate_in_data               (ate_in_data),
+      .ate_out_valid             (ate_out_valid),
+      .ate_out_ready             (ate_out_ready),
+      .ate_out_data              (ate_out_data),
+      .fabric_slice_down         (fabric_reach_down),
+      .slice_fabric_up           (reach_fabric_up),
+      .fabric_slice_snap_word    (fabric_reach_snap_word),
+      .fabric_slice_glb_cfg      (fabric_reach_glb_cfg),
+      .fabric_slice_phase_ref    (fabric_reach_phase_ref)
   );
+
+  // Reach stages between the fabric and each slice model, as the top level
+  // places them
+  for (genvar p = 0; p < P; p++) begin : g_reach
+    blh_reach_stage u_reach (
+        .clk                     (clk),
+        .por_n                   (por_n),
+        .rst_n                   (rst_n),
+        .fabric_reach_down       (fabric_reach_down[p]),
+        .reach_slice_down        (reach_slice_down[p]),
+        .fabric_reach_snap_word  (fabric_reach_snap_word),
+        .reach_slice_snap_word   (reach_slice_snap_word[p]),
+        .fabric_reach_glb_cfg    (fabric_reach_glb_cfg),
+        .reach_slice_glb_cfg     (reach_slice_glb_cfg[p]),
+        .fabric_reach_phase_ref  (fabric_reach_phase_ref),
+        .reach_slice_phase_ref   (reach_slice_phase_ref[p]),
+        .reset_reach_guard_freeze(reset_reach_guard_freeze[p]),
+        .reach_slice_guard_freeze(reach_slice_guard_freeze[p]),
+        .slice_reach_up          (slice_reach_up[p]),
+        .reach_fabric_up         (reach_fabric_up[p])
+    );
+  end
 
   initial begin
     clk = 1'b0;
@@ -169,15 +201,15 @@ module blh_fabric_tb;
     end
   end
 
-  // The phase reference crosses in exactly FABRIC_STAGES
+  // The phase reference crosses the fabric in exactly FABRIC_PORT_STAGES
   logic ref_history[$];
 
   always @(negedge clk) begin
     logic next_ref;
     if (!rst_n) begin
       ref_history.delete();
-    end else if (ref_history.size() >= FABRIC_STAGES &&
-                 fabric_slice_phase_ref !== ref_history.pop_front()) begin
+    end else if (ref_history.size() >= FABRIC_PORT_STAGES &&
+                 fabric_reach_phase_ref !== ref_history.pop_front()) begin
       error("phase reference not delivered");
     end
     next_ref = chance(25);
@@ -185,28 +217,119 @@ module blh_fabric_tb;
     if (rst_n) ref_history.push_back(next_ref);
   end
 
-  // Controls, snapshot words and status cross in exactly FABRIC_STAGES
+  // Reach stages delay every bus by exactly FABRIC_STAGES and show reset
+  // values until the first word has come through. The freeze stages set
+  // only on power-on reset. The freeze is held ahead of every warm reset, as
+  // the reset controller holds it.
+  typedef struct packed {
+    blh_slice_down_t down;
+    blh_snap_word_t snap_word;
+    blh_glb_cfg_t glb_cfg;
+    logic phase_ref;
+  } reach_down_t;
+
+  localparam reach_down_t REACH_DOWN_RESET = '0;
+
+  reach_down_t [P-1:0] reach_down_history[$];
+  blh_slice_up_t [P-1:0] reach_up_history[$];
+  logic [P-1:0] freeze_history[$];
+  bit freeze_force = 1'b0;
+  int warm_high_cycles = 0;
+  int por_high_cycles = 0;
+  int reach_checks = 0;
+  int freeze_changes = 0;
+
+  always @(negedge clk) begin
+    reach_down_t [P-1:0] down_in;
+    reach_down_t [P-1:0] down_out;
+    logic [P-1:0] freeze_expected;
+
+    // Record the inputs. The fabric's flops drive the down side, so the
+    // stages take its value at the next edge, and the test drives the up side
+    // and the freeze, so the stages took theirs at the last one.
+    for (int p = 0; p < P; p++) begin
+      down_in[p] = '{
+          down: fabric_reach_down[p],
+          snap_word: fabric_reach_snap_word,
+          glb_cfg: fabric_reach_glb_cfg,
+          phase_ref: fabric_reach_phase_ref
+      };
+      down_out[p] = '{
+          down: reach_slice_down[p],
+          snap_word: reach_slice_snap_word[p],
+          glb_cfg: reach_slice_glb_cfg[p],
+          phase_ref: reach_slice_phase_ref[p]
+      };
+    end
+    reach_up_history.push_back(slice_reach_up);
+    freeze_history.push_back(reset_reach_guard_freeze);
+    if (reach_up_history.size() > FABRIC_STAGES) begin
+      void'(reach_up_history.pop_front());
+      void'(freeze_history.pop_front());
+    end
+    warm_high_cycles = rst_n ? warm_high_cycles + 1 : 0;
+    por_high_cycles  = por_n ? por_high_cycles + 1 : 0;
+
+    // Compare the far side of every stage
+    for (int p = 0; p < P; p++) begin
+      if (warm_high_cycles >= FABRIC_STAGES) begin
+        if (down_out[p] != reach_down_history[0][p])
+          error($sformatf("slice %0d: down buses not delayed by %0d reach stages", p, FABRIC_STAGES
+                ));
+        if (reach_fabric_up[p] != reach_up_history[0][p])
+          error($sformatf("slice %0d: up bus not delayed by %0d reach stages", p, FABRIC_STAGES));
+        reach_checks++;
+      end else begin
+        if (down_out[p] != REACH_DOWN_RESET)
+          error($sformatf("slice %0d: down reach stage not at its reset value", p));
+        if (reach_fabric_up[p] != SLICE_UP_RESET)
+          error($sformatf("slice %0d: up reach stage not guarded and recovering", p));
+      end
+    end
+    freeze_expected = (por_high_cycles >= FABRIC_STAGES) ? freeze_history[0] : '1;
+    if (reach_slice_guard_freeze !== freeze_expected)
+      error($sformatf(
+            "guard freeze %b after the reach stages, expected %b",
+            reach_slice_guard_freeze,
+            freeze_expected
+            ));
+    reach_down_history.push_back(down_in);
+    if (reach_down_history.size() > FABRIC_STAGES) void'(reach_down_history.pop_front());
+
+    // Change the freeze now and then
+    if (freeze_force) begin
+      reset_reach_guard_freeze <= '1;
+    end else if (chance(20)) begin
+      reset_reach_guard_freeze <= P'($urandom);
+      freeze_changes++;
+    end
+  end
+
+  // Controls and snapshot words cross the fabric in exactly
+  // FABRIC_PORT_STAGES, and status reaches the central units ONE_WAY cycles
+  // after the slice model sent it
   task automatic step_central_checks();
     blh_slice_ctrl_t expected_ctrl;
     blh_snap_word_t expected_snap;
     blh_slice_status_t [P-1:0] expected_status;
-    if (ctrl_history.size() >= FABRIC_STAGES * P) begin
+    if (ctrl_history.size() >= FABRIC_PORT_STAGES * P) begin
       for (int p = 0; p < P; p++) begin
         expected_ctrl = ctrl_history.pop_front();
-        if (fabric_slice_down[p].ctrl.start != expected_ctrl.start ||
-            fabric_slice_down[p].ctrl.abort_run != expected_ctrl.abort_run ||
-            fabric_slice_down[p].ctrl.abort_budget != expected_ctrl.abort_budget ||
-            fabric_slice_down[p].ctrl.recover != expected_ctrl.recover ||
-            fabric_slice_down[p].ctrl.hold != expected_ctrl.hold ||
-            fabric_slice_down[p].ctrl.rerun_grant != expected_ctrl.rerun_grant)
-          error($sformatf("slice %0d: control not delivered after %0d stages", p, FABRIC_STAGES));
+        if (fabric_reach_down[p].ctrl.start != expected_ctrl.start ||
+            fabric_reach_down[p].ctrl.abort_run != expected_ctrl.abort_run ||
+            fabric_reach_down[p].ctrl.abort_budget != expected_ctrl.abort_budget ||
+            fabric_reach_down[p].ctrl.recover != expected_ctrl.recover ||
+            fabric_reach_down[p].ctrl.hold != expected_ctrl.hold ||
+            fabric_reach_down[p].ctrl.rerun_grant != expected_ctrl.rerun_grant)
+          error($sformatf("slice %0d: control not delivered after %0d stages", p, FABRIC_PORT_STAGES
+                ));
       end
     end
-    if (snap_history.size() >= FABRIC_STAGES) begin
+    if (snap_history.size() >= FABRIC_PORT_STAGES) begin
       expected_snap = snap_history.pop_front();
-      if (fabric_slice_snap_word != expected_snap) error("snapshot word not delivered in order");
+      if (fabric_reach_snap_word != expected_snap) error("snapshot word not delivered in order");
     end
-    if (status_history.size() >= FABRIC_STAGES) begin
+    if (status_history.size() >= ONE_WAY) begin
       expected_status = status_history.pop_front();
       if (fabric_central_status != expected_status) error("status not delivered");
     end
@@ -283,7 +406,7 @@ module blh_fabric_tb;
     if (take) begin
       blh_table_req_t request;
       int partition;
-      request = table_queue.pop_front();
+      request   = table_queue.pop_front();
       partition = int'(request.partition);
       prefetch_grants[partition]++;
       table_pending.push_back('{valid: 1'b1, partition: request.partition, entry: request.entry,
@@ -291,7 +414,8 @@ module blh_fabric_tb;
       table_due.push_back(cycle + TABLE_LATENCY);
     end
     if (fabric_access_table_req.valid) begin
-      if (table_queue.size() == TABLE_REQ_DEPTH) error("table request sent while the queue was full");
+      if (table_queue.size() == TABLE_REQ_DEPTH)
+        error("table request sent while the queue was full");
       table_queue.push_back(fabric_access_table_req);
     end
   endtask
@@ -301,7 +425,7 @@ module blh_fabric_tb;
     blh_slice_up_t [P-1:0] up;
     for (int p = 0; p < P; p++) begin
       blh_slice_down_t down;
-      down  = fabric_slice_down[p];
+      down  = reach_slice_down[p];
       up[p] = '0;
 
       // Record credit comes back once Diag has the record
@@ -401,7 +525,7 @@ module blh_fabric_tb;
       up[p].status.busy = ate_busy[p];
       up[p].status.done.fail_bitmap = MAX_INTERVALS'(cycle + p);
     end
-    slice_fabric_up <= up;
+    slice_reach_up <= up;
     begin
       blh_slice_status_t [P-1:0] status;
       for (int p = 0; p < P; p++) status[p] = up[p].status;
@@ -446,6 +570,9 @@ module blh_fabric_tb;
   endtask
 
   task automatic reset_all();
+    // Freeze every guard before the reset reaches the stages
+    freeze_force = 1'b1;
+    step(FABRIC_STAGES + 1);
     rst_n = 1'b0;
     sched_fabric_ctrl = '0;
     diag_fabric_rerun_grant = '0;
@@ -458,7 +585,7 @@ module blh_fabric_tb;
     ate_in_valid = '0;
     ate_in_data = '0;
     ate_out_ready = '0;
-    slice_fabric_up = '0;
+    slice_reach_up = '0;
     record_credit = '1;
     prefetch_waiting = '0;
     ate_active = '0;
@@ -498,7 +625,9 @@ module blh_fabric_tb;
     ctrl_history.delete();
     snap_history.delete();
     status_history.delete();
-    step(3);
+    step(1);
+    por_n = 1'b1;
+    step(2);
     if (ate_in_ready != '0) error("ATE input ready during reset");
     rst_n = 1'b1;
     for (int p = 0; p < P; p++) begin
@@ -507,6 +636,7 @@ module blh_fabric_tb;
       end
     end
     step(2);
+    freeze_force = 1'b0;
   endtask
 
   // Records from every slice under random Diag backpressure
@@ -757,14 +887,21 @@ module blh_fabric_tb;
   endtask
 
   initial begin
+    por_n = 1'b0;
     rst_n = 1'b0;
     phase_ref = 1'b0;
+    reset_reach_guard_freeze = '1;
+    $display("fabric port stages %0d, reach stages %0d, ATE credits %0d", FABRIC_PORT_STAGES,
+             FABRIC_STAGES, ATE_FIFO_DEPTH);
     test_records();
     test_prefetch_fairness();
     for (int count_log2 = 0; (1 << count_log2) <= G; count_log2++) begin
       test_ate(count_log2);
     end
     test_ate_abort();
+    $display("--- reach stages: %0d slice cycles compared, %0d freeze changes", reach_checks,
+             freeze_changes);
+    if (reach_checks == 0 || freeze_changes == 0) error("reach stages never compared");
     if (errors == 0) begin
       $display("PASS blh_fabric_tb");
       $finish;

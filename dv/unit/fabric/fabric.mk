@@ -17,7 +17,9 @@ FABRIC_SRC = rtl/blh_pkg.sv \
 	rtl/fabric/blh_fabric_prefetch.sv \
 	rtl/fabric/blh_fabric_ate.sv \
 	rtl/fabric/blh_fabric.sv \
+	rtl/fabric/blh_reach_stage.sv \
 	rtl/chk/blh_fabric_chk.sv \
+	rtl/chk/blh_reach_stage_chk.sv \
 	dv/unit/fabric/blh_fabric_tb.sv
 
 .PHONY: test-fabric $(addprefix test-fabric-,$(FABRIC_BUILDS))
