@@ -39,7 +39,8 @@ module blh_window_ram
   logic [DATA_W-1:0] ram_write_data;
   logic [DATA_W-1:0] ram_stored_data;
   logic [DATA_W-1:0] ram_read_data;
-  logic [NUM_PARTITIONS-1:0][WINDOW_ROW_WORDS-1:0] written_q;
+  logic [WIN_WORDS-1:0] ram_word;
+  logic [NUM_PARTITIONS-1:0][WIN_WORDS-1:0] written_q;
   logic read_written_q;
   logic [WIN_IDX_W-1:0] read_index_q;
 
@@ -98,12 +99,16 @@ module blh_window_ram
   );
 
   // Mark words written since the last reset. The RAM itself keeps whatever
-  // it held across a reset, so these bits alone give the reset values.
+  // it held across a reset, so these bits alone give the reset values. Only
+  // the implemented words of a row keep a bit. An index past them selects no
+  // bit, so that word reads zero, its reset value, like an unwritten word.
+  assign ram_word = WIN_WORDS'(1) << ram_index;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_q <= '0;
     end else if (ram_write) begin
-      written_q[ram_partition][ram_index] <= 1'b1;
+      written_q[ram_partition] <= written_q[ram_partition] | ram_word;
     end
   end
 
@@ -112,7 +117,7 @@ module blh_window_ram
       read_written_q <= 1'b0;
       read_index_q   <= '0;
     end else if (ram_enable && !ram_write) begin
-      read_written_q <= written_q[ram_partition][ram_index];
+      read_written_q <= |(written_q[ram_partition] & ram_word);
       read_index_q   <= ram_index;
     end
   end

@@ -113,6 +113,10 @@ module blh_access_chk
   blh_table_entry_t prefetch_expected_q1;
   blh_table_entry_t prefetch_expected_q2;
   logic apb_landed_q;
+  logic window_busy_q;
+  logic reset_seen_q;
+  logic freeze_seen_q;
+  logic window_busy_at_freeze_q;
 
   // Sample the resets through nets of their own, so lint does not take the
   // checker for a synchronous user of the block's asynchronous resets.
@@ -292,6 +296,33 @@ module blh_access_chk
   assert property (@(posedge clk) disable iff (power_on_active) guard_freeze && $past(
       guard_freeze
   ) |-> !window_enable);
+
+  // Sample the window port, the core reset and the freeze on por_n, because
+  // the warm reset clears the port's own flops as it asserts
+  always_ff @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      window_busy_q <= 1'b0;
+      reset_seen_q <= 1'b1;
+      freeze_seen_q <= 1'b1;
+      window_busy_at_freeze_q <= 1'b0;
+    end else begin
+      window_busy_q <= window_enable;
+      reset_seen_q  <= reset_active;
+      freeze_seen_q <= guard_freeze;
+      if (guard_freeze && !freeze_seen_q) begin
+        window_busy_at_freeze_q <= window_busy_q;
+      end else if (!guard_freeze) begin
+        window_busy_at_freeze_q <= 1'b0;
+      end
+    end
+  end
+
+  // No window access in flight as the core reset asserts. A register-file
+  // access, the write half of a read-modify-write or a snapshot read in the
+  // last cycle before the first edge with rst_n low would be cut.
+  window_idle_at_core_reset :
+  assert property (@(posedge clk) disable iff (power_on_active)
+      reset_active && !reset_seen_q |-> !window_busy_q);
 
   // A snapshot starts only on an idle port, and a waiting access goes first
   snapshot_starts_on_idle_port :
@@ -559,6 +590,10 @@ module blh_access_chk
 
   window_merge_in_freeze :
   cover property (@(posedge clk) disable iff (reset_active) rmw_pending && guard_freeze);
+
+  core_reset_after_late_window_access :
+  cover property (@(posedge clk) disable iff (power_on_active)
+      reset_active && !reset_seen_q && window_busy_at_freeze_q);
 
 endmodule
 

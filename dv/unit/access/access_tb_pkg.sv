@@ -2526,6 +2526,94 @@ package access_tb_pkg;
       check(in_freeze > 0 && done_late > 0, "APB sweep missed the last cycles before the freeze");
     endtask
 
+    // Warm reset swept across a snapshot's window reads. A snapshot that the
+    // freeze meets in its window reads sends no response, and the next one of
+    // the partition copies the reset values.
+    task automatic test_snapshot_warm_reset();
+      int window_words[$];
+      bit [31:0] words[$];
+      blh_snap_status_e expected;
+      blh_snap_status_e status;
+      longint accept_cycle;
+      longint freeze_cycle;
+      string label;
+      int word_offset;
+      int word_index;
+      int partition;
+      int completed;
+      int cut;
+      $display("[access] warm reset swept across a snapshot's window reads");
+
+      // Offsets of the stored window words
+      foreach (model.kind[addr]) begin
+        word_offset = int'(addr) - int'(a_window(0, 0));
+        if (word_offset >= 0 && word_offset < 256 && word_offset != W_RESULT &&
+            word_offset != W_STATUS) begin
+          window_words.push_back(word_offset);
+        end
+      end
+
+      completed = 0;
+      cut = 0;
+      for (int offset = 0; offset < window_words.size() + 8; offset++) begin
+        label = $sformatf("snapshot sweep offset %0d", offset);
+        partition = offset % NUM_PARTITIONS;
+        program_partition(partition, 2, label);
+        model.snapshot(partition, crc, words, expected);
+        seen_words.delete();
+        seen_word_cycle.delete();
+        seen_rsp.delete();
+        seen_rsp_cycle.delete();
+
+        // Freeze a set number of cycles after the snapshot is taken
+        snapshot_request(partition, accept_cycle);
+        repeat (offset) @(negedge vif.clk);
+        freeze_cycle = cycle;
+        warm_reset(3);
+        repeat (40) @(negedge vif.clk);
+
+        // Complete before the internal reset, or no response at all
+        if (seen_rsp.size() > 0) begin
+          completed++;
+          check(
+              seen_rsp.size() == 1 && seen_rsp[0].status == expected &&
+                    seen_rsp[0].partition == PART_W'(partition),
+              $sformatf("%s: snapshot response", label));
+          check(seen_rsp_cycle[0] <= freeze_cycle + longint'(FREEZE_TO_RESET), $sformatf(
+                "%s: response in cycle %0d, after the internal reset",
+                label,
+                seen_rsp_cycle[0] - freeze_cycle
+                ));
+          check(seen_words.size() == RUN_CFG_WORDS, $sformatf(
+                "%s: %0d snapshot words, expected %0d", label, seen_words.size(), RUN_CFG_WORDS));
+        end else begin
+          cut++;
+          check(completed == 0, $sformatf(
+                "%s: cut, though an earlier freeze let one complete", label));
+        end
+        foreach (seen_words[index]) begin
+          word_index = int'(seen_words[index].index);
+          check(
+              seen_words[index].partition == PART_W'(partition) && word_index < words.size() &&
+                    seen_words[index].data == words[word_index],
+              $sformatf("%s: snapshot word %0d", label, word_index));
+        end
+
+        // Reset values at the port and in the next snapshot
+        foreach (window_words[index]) begin
+          apb_read_checked(a_window(partition, window_words[index]), $sformatf(
+                           "%s: window word after the reset", label), index == 0);
+        end
+        snapshot_checked(partition, $sformatf("%s: snapshot of the reset values", label), status);
+
+        // Copy both entries again, so the active table matches the model
+        apb_write_checked(a_window(partition, W_RUN_CTRL), 32'h10, 4'hF, label);
+        snapshot_checked(partition, $sformatf("%s: snapshot of both entries", label), status);
+      end
+      $display("[access] %0d snapshots completed before the reset, %0d cut by it", completed, cut);
+      check(completed > 0 && cut > 0, "snapshot sweep did not straddle the last window read");
+    endtask
+
     // Warm reset swept across one TAP command write, cycle by cycle
     task automatic test_tap_warm_reset_sweep(int offsets);
       bit [49:0] status;
@@ -2708,6 +2796,7 @@ package access_tb_pkg;
       test_warm_reset();
       test_commit_after_reset();
       test_apb_warm_reset_sweep(8);
+      test_snapshot_warm_reset();
       test_tap_reset();
       test_tap_warm_reset_edge();
       test_tap_unfreeze_edges();
