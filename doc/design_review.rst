@@ -6,8 +6,9 @@ requirements and the plan. Each finding below was shown with a concrete
 failing case. The table gives the fix now in the design and the test or run
 that covers it. A second review of the plan added the cases R-01 to R-04,
 the review of the pipelined scan enable added DR-13 and DR-14, the review
-of the physical implementation added DR-15 to DR-19, and the review of the
-shadow window RAM added DR-20 and DR-21.
+of the physical implementation added DR-15 to DR-19, the review of the
+shadow window RAM added DR-20 and DR-21, and the review of the hardened
+small build added DR-22 to DR-26.
 
 .. list-table::
    :header-rows: 1
@@ -291,3 +292,71 @@ shadow window RAM added DR-20 and DR-21.
        reflects, and the README lists each block with its cell count.
      - ``make synth-central-large`` prints each block's cells against the
        limit.
+   * - DR-22
+     - A join's whole hold margin was left to the parent. The large assembly
+       is never routed, so nothing repairs it there, and in the small
+       assembly the flow's hold-buffer limit stops repair near 200 buffers
+       against more than 2,000 joins, so BC hold stays violated.
+     - High
+     - The minimum port delay is the driving flop's clock-to-output at the
+       fast corner less a stated skew allowance between two blocks' trees,
+       and half of a join's margin is repaired in each block at its ports.
+       The assembly repairs only what its own wires add, with a buffer limit
+       above its join count.
+     - Hold slack at WC and BC of every block at its ports and of every join
+       in the routed small assembly (``make pnr-report``). Not yet run: the
+       release layouts have not been made from this RTL.
+   * - DR-23
+     - Block timing abstracts were written at the slow corner only, so the
+       assembly's BC hold check and its clock tree balance used WC insertion
+       delays, and skew at the joins opened unseen at BC.
+     - High
+     - Each block's abstract is written at both corners, and the assembly is
+       timed, repaired and balanced at each corner with that corner's
+       abstract.
+     - The assembly's BC report reads the BC abstracts, and ``make
+       pnr-report`` names the abstract of each corner. Not yet run.
+   * - DR-24
+     - Two central blocks routed side by side pass 24 GB, or the whole small
+       chain runs past a working day's window, so it never completes.
+     - High
+     - Blocks run one at a time unless their measured peaks fit together, a
+       small central block is at most 25,000 cells, and the run order follows
+       measured wall time and peak memory.
+     - The README gives each run's wall time and peak memory and the whole
+       chain's time. Not yet run.
+   * - DR-25
+     - The guard freeze reached a distant slice on a plain parent wire into
+       one boundary flop. At WC the slice takes the freeze an edge late, the
+       core reset has already cleared the sequencer, and the guard loads
+       ``clamp`` 0 and every clock gate on onto a partition holding scan
+       state.
+     - Medium
+     - The freeze travels through the same reach stages as the fabric's
+       control, every stage resetting to frozen, and the reset controller's
+       lead before the core reset and its thaw after release follow the
+       stage count. Access takes the freeze through as many stages, so its
+       window RAM port has the same lead, and its checker asserts that no
+       window access is in flight when the core reset reaches it.
+     - The warm-reset tests at the top level in both builds, and
+       ``depth_warm_reset``, ``reset_end_once`` and ``dr16_recover_admit`` in
+       the small build at three reach stages, with the slice reset checker
+       (the guard is frozen whenever a slice flop is in warm reset) and the
+       Access window-port assertion on in every top-level test (``make
+       test-top``). The mutant table has rows for a freeze stage's reset
+       value and a stage dropped from the freeze path (``make mutants``).
+   * - DR-26
+     - The large fabric was one macro holding every stage, and a slice beside
+       a distant partition got a single wire of a third of a period. It
+       misses setup in the SoC, and flops added outside the fabric would
+       break the round trip from which credits, skid depths, settle windows
+       and the phase lead derive.
+     - Medium
+     - The per-slice stages are reach stages in a small module
+       (``blh_reach_stage``) that the parent places along each route, the same
+       count for every slice. Any count of one or more is legal, and every
+       window is derived from ``FABRIC_ROUND_TRIP``.
+     - The top-level group at three reach stages in the small build:
+       ``bist_e2e``, ``ate_run``, ``depth_warm_reset``, ``reset_end_once``,
+       ``budget_held``, ``dr16_recover_admit`` and ``random_traffic_s1``
+       (``make test``).

@@ -13,14 +13,15 @@ package access_tb_pkg;
   localparam bit [31:0] IDCODE_VALUE = 32'h1B1E_0001;
   localparam int ENTRY_BITS = 160;
 
-  // Warm reset at the Access ports as the reset controller drives them. Its state
-  // flop puts one more cycle between the freeze and the core reset than the
-  // lead counted at the slice flops.
-  localparam int FREEZE_TO_RESET = RESET_FREEZE_LEAD + 1;
+  // Warm reset at the Access ports as the top level drives them. The freeze
+  // passes the reach stages' delay on its way to Access, so it leads the core
+  // reset by the slice flops' lead plus the reset controller's state flop, and
+  // trails the release by the controller's trail plus those stages.
+  localparam int FREEZE_TO_RESET = SLICE_FREEZE_LEAD + 1;
 
   // Latest access cycle of a read's PREADY while a snapshot holds it off
   localparam int HELD_READ_CYCLES = (NUM_PARTITIONS > 4) ? 29 : 28;
-  localparam int RESET_TO_THAW = RESET_FREEZE_TRAIL;
+  localparam int RESET_TO_THAW = RESET_FREEZE_TRAIL + FABRIC_STAGES;
 
   typedef bit [15:0] addr_t;
 
