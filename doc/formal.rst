@@ -31,15 +31,19 @@ Parameter                Value   Reason
 
 The slice alone also elaborates with 8 chains, but one package serves every
 harness. The ``pat_drain`` harness also has a ``prove_small`` task that
-reads the small build's package instead. The slice is instantiated only in
+reads the small build's package instead, and the ``part_release`` harness a
+``prove_s3`` task that sets 3 reach stages through ``BLH_FABRIC_STAGES``, as
+the build packages allow. The slice is instantiated only in
 ``dv/formal/blh_formal_slice.sv``, which connects it as ``blh_lbist`` does.
 The warm reset sequencer ``blh_reset_ctrl`` takes its freeze lead and trail
-from ``blh_pkg`` and drives the slice's ``rst_n`` and its freeze input
-directly. ``phase_ref`` passes the
-fabric's control stages (``FABRIC_STAGES`` flops of ``blh_pipe``, reset with
-the central units), so the slice counts its phase from a reference that is
-``FABRIC_ONE_WAY`` cycles late, as in the builds. The other fabric outputs are
-left as free inputs, which covers every value their stages could hold. The
+from ``blh_pkg`` and drives the slice's ``rst_n`` directly. Its freeze
+reaches the slice through one ``blh_reach_stage``, whose freeze stages reset
+on the central units' ``core_por_n`` as at the top level. ``phase_ref``
+passes the fabric's port flop (``blh_pipe``, reset with the central units)
+and the same reach stage, so the slice counts its phase from a reference
+that is ``FABRIC_ONE_WAY`` cycles late, as in the builds. The slice takes
+the other fabric buses as free inputs rather than from the reach stage,
+which covers every value their stages could hold. The
 harness chooses the partition index on ``top_slice_part_index``. A change to
 the slice ports is made there once.
 
@@ -62,7 +66,8 @@ their common port lists inside their port declarations.
        instance
      - part_isolation, part_release, abort_slice, pat_drain
    * - ``blh_formal_warm_reset.svh``
-     - ``blh_reset_ctrl`` with the top level's freeze margins
+     - ``blh_reset_ctrl`` with the top level's freeze margins, driving
+       ``core_por_n`` for the reach stage
      - ``blh_formal_slice``, abort_bound
    * - ``blh_formal_power_on.svh``
      - ``por_n`` low in the first cycle
@@ -90,7 +95,8 @@ their common port lists inside their port declarations.
      - apb, access_snapshot
    * - ``blh_formal_reset_ctrl.svh``
      - ``blh_reset_ctrl`` with the top level's freeze margins, driving
-       ``core_por_n`` for the central units
+       ``core_por_n`` for the central units, and the freeze to Access
+       through ``FABRIC_STAGES`` flops as at the top level
      - apb, access_snapshot, tap_bridge
    * - ``blh_formal_apb_master.sv``
      - APB4 master rules
@@ -144,42 +150,42 @@ table below.
 Results
 -------
 
-Every task passed in the last full run of ``make formal FORMAL_JOBS=2``,
-which took 195 s of wall time while other jobs loaded the machine. The
-``pat_drain`` harness was run alone with ``make formal FORMAL_HARNESS=pat_drain
-FORMAL_JOBS=2``, and so was ``abort_slice`` after its kept-end property was
-added. The ``access_snapshot``, ``apb`` and ``tap_bridge`` harnesses were run
-again with ``FORMAL_JOBS=1``, one harness at a time, after their reset
-controller took the top level's freeze margins.
+Every task passed in the last full run of ``make formal FORMAL_JOBS=2``
+but ``abort_slice prove``. That run took 535 s of wall time and 16.2 minutes
+of processor time while other jobs loaded the machine. ``abort_slice`` was
+then run again alone with ``FORMAL_HARNESS=abort_slice``, after its kept-end
+property was made to count a run started after the end left as a run of its
+own, and passed. Its times below are from that run.
 
 ================ =========== ===== ====== ========
 Harness          Task        Depth Result Time
 ================ =========== ===== ====== ========
-abort_bound      prove       -     PASS   8 s
-abort_bound      cover       40    PASS   3 s
-abort_slice      prove       -     PASS   65 s
-abort_slice      cover       40    PASS   40 s
-access_snapshot  prove       4     PASS   19 s
-access_snapshot  cover       30    PASS   211 s
-apb              prove       6     PASS   7 s
-apb              cover       30    PASS   15 s
-fail_log         prove       4     PASS   2 s
-fail_log         cover       40    PASS   2 s
+abort_bound      prove       -     PASS   13 s
+abort_bound      cover       40    PASS   8 s
+abort_slice      prove       -     PASS   61 s
+abort_slice      cover       40    PASS   38 s
+access_snapshot  prove       4     PASS   22 s
+access_snapshot  cover       30    PASS   196 s
+apb              prove       6     PASS   14 s
+apb              cover       30    PASS   21 s
+fail_log         prove       4     PASS   3 s
+fail_log         cover       40    PASS   3 s
 fifo             prove       3     PASS   1 s
 fifo             cover       40    PASS   1 s
-part_isolation   prove       20    PASS   6 s
-part_isolation   cover       30    PASS   7 s
-part_release     prove       -     PASS   5 s
-part_release     cover       50    PASS   94 s
-pat_drain        prove       -     PASS   8 s
-pat_drain        prove_small -     PASS   9 s
-pat_drain        cover       50    PASS   124 s
+part_isolation   prove       20    PASS   8 s
+part_isolation   cover       30    PASS   14 s
+part_release     prove       -     PASS   9 s
+part_release     prove_s3    -     PASS   10 s
+part_release     cover       50    PASS   202 s
+pat_drain        prove       -     PASS   12 s
+pat_drain        prove_small -     PASS   10 s
+pat_drain        cover       50    PASS   262 s
 rr_arb           prove       2     PASS   1 s
-rr_arb           cover       24    PASS   1 s
-sched_budget     prove       6     PASS   90 s
-sched_budget     cover       30    PASS   22 s
-tap_bridge       prove       24    PASS   4 s
-tap_bridge       cover       80    PASS   8 s
+rr_arb           cover       24    PASS   2 s
+sched_budget     prove       6     PASS   58 s
+sched_budget     cover       30    PASS   47 s
+tap_bridge       prove       24    PASS   5 s
+tap_bridge       cover       80    PASS   10 s
 ================ =========== ===== ====== ========
 
 The properties of the partition harnesses are listed below. The central-unit
@@ -194,31 +200,33 @@ proofs follow in their own section.
      - Mode
      - Make target
    * - Partition isolation
-     - ``blh_slice`` with ``blh_reset_ctrl``, any constant partition index
-       (one task), formal build
+     - ``blh_slice`` with ``blh_reset_ctrl`` and ``blh_reach_stage``, any
+       constant partition index (one task), formal build
      - Proved, k-induction of length 20
      - ``make formal FORMAL_HARNESS=part_isolation``
    * - Return to mission mode, freeze margins at the slice flops
-     - ``blh_slice`` with ``blh_reset_ctrl``, any partition index, formal
-       build
+     - ``blh_slice`` with ``blh_reset_ctrl`` and ``blh_reach_stage``, any
+       partition index, formal build with 1 reach stage (``prove``) and 3
+       (``prove_s3``)
      - Proved, PDR
      - ``make formal FORMAL_HARNESS=part_release``
-   * - Bounded abort, 57 cycles at the sequencer
-     - ``blh_part_seq``, ``blh_part_guard``, ``blh_reset_ctrl`` and the
-       slice's reset synchronizers and freeze flop, engine free within the
-       engine-stop lemma, formal build
+   * - Bounded abort, 55 cycles at the sequencer
+     - ``blh_part_seq``, ``blh_part_guard``, ``blh_reset_ctrl``,
+       ``blh_reach_stage`` and the slice's reset synchronizers and freeze
+       flop, engine free within the engine-stop lemma, formal build
      - Proved, PDR
      - ``make formal FORMAL_HARNESS=abort_bound``
    * - Engine stop, waits within their timeouts, run end reported, also a
        run end kept through a warm reset, and a kept end sent again exactly
        when the reset cleared its first copy
-     - ``blh_slice`` with ``blh_reset_ctrl``, timeouts 0 to 5, any partition
-       index, formal build
+     - ``blh_slice`` with ``blh_reset_ctrl`` and ``blh_reach_stage``,
+       timeouts 0 to 5, any partition index, formal build
      - Proved, PDR
      - ``make formal FORMAL_HARNESS=abort_slice``
    * - No MISR result left when the drain condition holds
-     - ``blh_slice`` with ``blh_reset_ctrl``, any partition index, formal
-       build (``prove``) and small build (``prove_small``)
+     - ``blh_slice`` with ``blh_reset_ctrl`` and ``blh_reach_stage``, any
+       partition index, formal build (``prove``) and small build
+       (``prove_small``)
      - Proved, PDR
      - ``make formal FORMAL_HARNESS=pat_drain``
 
@@ -312,8 +320,8 @@ The harness follows the reset handshake at the ports. It restarts whenever
 low, and is complete once ``reset_done`` has been high with ``reset_req``,
 ``reset_req`` has fallen and ``reset_done`` has fallen. Every fall of
 ``clamp`` must find the handshake complete and the guard not frozen in the
-cycle before. The freeze is taken where the guard sees it, behind the slice's
-boundary flop. ``por_n`` is low only in the first cycle, because a power-on
+cycle before. The freeze is taken where the guard sees it, behind the reach
+stage and the slice's boundary flop. ``por_n`` is low only in the first cycle, because a power-on
 reset drops the clamp by design. The covers show a release after a plain run
 and after a warm reset that froze the partition in mid-shift.
 
@@ -322,7 +330,12 @@ slice's own warm reset (after its synchronizer) is asserted, the guard's
 freeze flop is set. It has been set for ``SLICE_FREEZE_LEAD`` (2) cycles when
 that reset asserts, and it stays set for ``SLICE_FREEZE_TRAIL`` (4) cycles
 from its release. A power-on reset of the slice is left out, as in the
-checker.
+checker. The ``prove_s3`` task checks the same margins with 3 reach stages,
+where the reset controller's lead is 5 cycles and its trail 2. Mutant rows
+M117 and M118 run ``prove`` and ``prove_s3`` on a copy with a reach stage
+fault. A freeze stage that resets to 0 thaws the guard while the slice is
+still held in reset after ``por_n`` (step 4), and a freeze taken one stage
+early ends the freeze trail a cycle short.
 
 Bounded abort
 ~~~~~~~~~~~~~
@@ -331,10 +344,10 @@ An abort that reaches the slice from the quiesce request until
 ``reset_done`` rises starts a count. The count ends when the ports show
 ``clamp`` and ``reset_req`` high with ``scan_en`` and ``tp_en`` low, or
 ``quiesce_req`` withdrawn from a partition that never left mission mode, or
-the partition faulted by a reset timeout. It must end within 57 cycles,
+the partition faulted by a reset timeout. It must end within 55 cycles,
 which is the checker's ``ABORT_BOUND`` of ``64 - 3 - FABRIC_ROUND_TRIP``: the
 64-cycle requirement at the top, less the scheduler's 3 cycles and a fabric
-round trip of 4 cycles in the formal build. The count starts at the
+round trip of 6 cycles in the formal build. The count starts at the
 sequencer's own input, behind the slice's boundary flop. A warm reset ends
 the count. The recovery after it is then
 held to the same bound from the cycle the guard thaws, because recovery
@@ -343,12 +356,12 @@ applies only while the frozen ``clamp`` is high, since a released clamp means
 ``reset_done`` had already risen.
 
 This bound is proved on the sequencer, guard and warm reset sequencer, with
-the slice's two reset synchronizers and its freeze flop copied into the
-harness around them. The engine outputs are free except for one rule: once
+the freeze passing a ``blh_reach_stage`` and the slice's two reset
+synchronizers and its freeze flop copied into the harness around them. The engine outputs are free except for one rule: once
 the sequencer has held its abort to the engine for 8 cycles, the engine
 reports idle. The ``abort_slice`` harness proves that rule on the whole
 slice. The proof fails at a bound of 15 cycles and passes at 16, so the
-sequencer needs at most 16 of its 57 cycles.
+sequencer needs at most 16 of its 55 cycles.
 
 ``abort_slice`` also proves that every sequencer state other than idle, test
 and faulted is left in time. The quiesce waits last at most the quiesce
@@ -368,9 +381,14 @@ reset asserts within ``RUN_END_LATENCY`` cycles of the end leaving the
 sequencer, or when the end is still pending in the release wait at the
 freeze. The proof shows that the sequencer sends a kept end again only after
 such a reset, always at the first step after the thaw when one was cleared,
-and never while it also starts a recovery of the same run. A recovery that a
-recover command or an earlier warm reset started after the end left is
-counted as its own run. The cover shows a RESET_TIMEOUT end sent again.
+and never while it also starts a recovery of the same run. A run that a
+start began after the end left, and a recovery that a recover command or an
+earlier warm reset started after it, are counted as runs of their own. A
+start counts because the slice takes its controls free. With the guard's end
+watch of ``RUN_END_WATCH`` (5) cycles, a run started in the cycle after a
+resend can reach its clamp before a second warm reset cuts the resent end,
+and that run then ends through recovery while the first end is sent once
+more. The cover shows a RESET_TIMEOUT end sent again.
 
 Drain of the pattern sequencer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -423,7 +441,7 @@ Inputs are constrained only where the specification rules them out.
      - abort_slice, abort_bound
      - Keeps every wait short enough to prove. A ``reset_done`` still high
        from an earlier handshake holds an abort until the reset timeout, so
-       the 59-cycle bound is proved for timeouts up to 5 only.
+       the 55-cycle bound is proved for timeouts up to 5 only.
 
 Central-unit proofs
 -------------------
@@ -456,8 +474,9 @@ last run of ``make formal``.
      - Proved, k-induction of length 4
      - ``access_snapshot``
    * - ``PREADY`` and ``PSLVERR`` follow APB4, nothing is taken in warm
-       reset or while Access is frozen (one cycle after the reset controller,
-       with the partition guards), ``PREADY`` is low in warm reset, and each
+       reset or while Access is frozen (``FABRIC_STAGES`` + 1 cycles after
+       the reset controller, with the partition guards), ``PREADY`` is low in
+       warm reset, and each
        transfer reaches the register file once and completes before the reset
        asserts or after it, counted across warm resets. The window RAM port
        takes no new access from the second frozen cycle and none in warm
@@ -469,8 +488,9 @@ last run of ``make formal``.
    * - Every TAP update gives exactly one core access with its own
        contents, including one cut by ``trst_n``, and done follows the
        core's access
-     - ``blh_tap_bridge`` with ``blh_reset_ctrl``, large build, ``tck`` at
-       most a quarter of ``clk`` or stopped
+     - ``blh_tap_bridge`` with ``blh_reset_ctrl``, the freeze staged as
+       Access takes it, large build, ``tck`` at most a quarter of ``clk`` or
+       stopped
      - Proved, k-induction of length 24
      - ``tap_bridge``
    * - The FIFO loses, duplicates and reorders nothing and never overflows
@@ -577,7 +597,11 @@ Limits
   index or the registered snapshot word.
 * ``abort_bound`` copies the slice's reset synchronizers and freeze flop
   instead of instantiating the slice. A change to them in ``blh_slice`` needs
-  the same change in that harness.
+  the same change in that harness. The TAP harness likewise copies the flop
+  with which Access registers the freeze.
+* The slice harnesses take the fabric buses free at the slice, so only the
+  freeze and phase reference stages of ``blh_reach_stage`` are under proof
+  there. The bus stages are checked in simulation only.
 * The harnesses name sequencer and clock controller states by the codes in
   ``blh_part_seq`` and ``blh_clk_ctrl``. Renumbering those states needs the
   same change in the harnesses.

@@ -33,7 +33,7 @@
       .clk                       (clk),
       .por_n                     (core_por_n),
       .rst_n                     (core_rst_n),
-      .guard_freeze              (guard_freeze),
+      .guard_freeze              (reach_access_guard_freeze),
       .PSEL                      (PSEL),
       .PENABLE                   (PENABLE),
       .PWRITE                    (PWRITE),

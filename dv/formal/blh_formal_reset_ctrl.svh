@@ -3,6 +3,7 @@
   logic guard_freeze;
   logic core_rst_n;
   logic core_por_n;
+  logic reach_access_guard_freeze;
 
   // Sequence the warm reset as the top level does. Unlike the slice proofs'
   // instance, this one drives core_por_n for the central units.
@@ -16,4 +17,16 @@
       .guard_freeze(guard_freeze),
       .core_rst_n  (core_rst_n),
       .core_por_n  (core_por_n)
+  );
+
+  // Delay the freeze to Access by the reach stages, as the top level does
+  blh_pipe #(
+      .STAGES     (FABRIC_STAGES),
+      .data_t     (logic),
+      .RESET_VALUE(1'b1)
+  ) u_access_freeze_pipe (
+      .clk     (clk),
+      .rst_n   (core_por_n),
+      .pipe_in (guard_freeze),
+      .pipe_out(reach_access_guard_freeze)
   );

@@ -27,21 +27,43 @@ module blh_formal_slice
     input  logic                              part_quiesce_ack
 );
 
-  logic fabric_slice_phase_ref;
+  logic core_por_n;
+  logic fabric_reach_phase_ref;
+  logic reach_slice_phase_ref;
+  logic reach_slice_guard_freeze;
 
   `include "blh_formal_warm_reset.svh"
 
-  // Carry the phase reference through the fabric's control stages. The
-  // other fabric outputs stay free inputs, which covers every value their
-  // stages could hold.
+  // Register the phase reference at the fabric's slice port
   blh_pipe #(
-      .STAGES(FABRIC_STAGES),
+      .STAGES(FABRIC_PORT_STAGES),
       .data_t(logic)
   ) phase_ref_pipe (
       .clk     (clk),
       .rst_n   (core_rst_n),
       .pipe_in (phase_ref),
-      .pipe_out(fabric_slice_phase_ref)
+      .pipe_out(fabric_reach_phase_ref)
+  );
+
+  // Pass the freeze and the phase reference through the slice's reach stages
+  // as the top level does. The slice takes the free fabric buses instead of
+  // the staged ones, which covers every value the stages could hold.
+  blh_reach_stage reach (
+      .clk                     (clk),
+      .por_n                   (core_por_n),
+      .rst_n                   (core_rst_n),
+      .fabric_reach_down       (fabric_slice_down),
+      .reach_slice_down        (),
+      .fabric_reach_snap_word  (fabric_slice_snap_word),
+      .reach_slice_snap_word   (),
+      .fabric_reach_glb_cfg    (fabric_slice_glb_cfg),
+      .reach_slice_glb_cfg     (),
+      .fabric_reach_phase_ref  (fabric_reach_phase_ref),
+      .reach_slice_phase_ref   (reach_slice_phase_ref),
+      .reset_reach_guard_freeze(guard_freeze),
+      .reach_slice_guard_freeze(reach_slice_guard_freeze),
+      .slice_reach_up          (slice_fabric_up),
+      .reach_fabric_up         ()
   );
 
   // Only instance of the slice in the proofs
@@ -50,8 +72,8 @@ module blh_formal_slice
       .rst_n                   (core_rst_n),
       .por_n                   (por_n),
       .top_slice_part_index    (part_index),
-      .reset_slice_guard_freeze(guard_freeze),
-      .fabric_slice_phase_ref  (fabric_slice_phase_ref),
+      .reset_slice_guard_freeze(reach_slice_guard_freeze),
+      .fabric_slice_phase_ref  (reach_slice_phase_ref),
       .fabric_slice_snap_word  (fabric_slice_snap_word),
       .fabric_slice_glb_cfg    (fabric_slice_glb_cfg),
       .fabric_slice_down       (fabric_slice_down),

@@ -10,5 +10,5 @@
       .rst_n       (rst_n),
       .guard_freeze(guard_freeze),
       .core_rst_n  (core_rst_n),
-      .core_por_n  ()
+      .core_por_n  (core_por_n)
   );

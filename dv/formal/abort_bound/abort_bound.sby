@@ -15,7 +15,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang --top blh_formal_abort_bound blh_build_pkg_formal.sv blh_pkg.sv blh_sync.sv blh_sync_hold.sv blh_reset_sync.sv blh_reset_ctrl.sv blh_part_guard.sv blh_part_seq.sv blh_formal_abort_bound.sv
+read_slang --top blh_formal_abort_bound blh_build_pkg_formal.sv blh_pkg.sv blh_sync.sv blh_sync_hold.sv blh_reset_sync.sv blh_pipe.sv blh_reset_ctrl.sv blh_reach_stage.sv blh_part_guard.sv blh_part_seq.sv blh_formal_abort_bound.sv
 prep -top blh_formal_abort_bound
 
 [files]
@@ -24,7 +24,9 @@ rtl/blh_pkg.sv
 rtl/common/blh_sync.sv
 rtl/common/blh_sync_hold.sv
 rtl/common/blh_reset_sync.sv
+rtl/common/blh_pipe.sv
 rtl/common/blh_reset_ctrl.sv
+rtl/fabric/blh_reach_stage.sv
 rtl/slice/blh_part_guard.sv
 rtl/slice/blh_part_seq.sv
 dv/formal/blh_formal_phase_ref.svh

@@ -26,7 +26,9 @@ module blh_formal_abort_bound
   `include "blh_formal_seq_states.svh"
 
   logic core_rst_n;
+  logic core_por_n;
   logic guard_freeze;
+  logic reach_guard_freeze;
   logic slice_por_n;
   logic slice_rst_n;
   logic guard_freeze_q;
@@ -58,6 +60,25 @@ module blh_formal_abort_bound
 
   `include "blh_formal_warm_reset.svh"
 
+  // Carry the freeze through the slice's reach stages as the top level does
+  blh_reach_stage reach (
+      .clk                     (clk),
+      .por_n                   (core_por_n),
+      .rst_n                   (core_rst_n),
+      .fabric_reach_down       ('0),
+      .reach_slice_down        (),
+      .fabric_reach_snap_word  ('0),
+      .reach_slice_snap_word   (),
+      .fabric_reach_glb_cfg    (glb_cfg),
+      .reach_slice_glb_cfg     (),
+      .fabric_reach_phase_ref  (1'b0),
+      .reach_slice_phase_ref   (),
+      .reset_reach_guard_freeze(guard_freeze),
+      .reach_slice_guard_freeze(reach_guard_freeze),
+      .slice_reach_up          ('0),
+      .reach_fabric_up         ()
+  );
+
   // Synchronize the resets and register the freeze as the slice does
   blh_reset_sync por_sync (
       .clk        (clk),
@@ -75,7 +96,7 @@ module blh_formal_abort_bound
     if (!slice_por_n) begin
       guard_freeze_q <= 1'b1;
     end else begin
-      guard_freeze_q <= guard_freeze;
+      guard_freeze_q <= reach_guard_freeze;
     end
   end
 

@@ -16,7 +16,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang --top blh_formal_abort_slice blh_build_pkg_formal.sv blh_pkg.sv blh_sync.sv blh_sync_hold.sv blh_reset_sync.sv blh_fifo.sv blh_pipe.sv blh_reset_ctrl.sv blh_part_guard.sv blh_part_seq.sv blh_prpg.sv blh_decomp.sv blh_compactor.sv blh_misr.sv blh_clk_ctrl.sv blh_pat_seq.sv blh_slice.sv blh_formal_slice.sv blh_formal_abort_slice.sv
+read_slang --top blh_formal_abort_slice blh_build_pkg_formal.sv blh_pkg.sv blh_sync.sv blh_sync_hold.sv blh_reset_sync.sv blh_fifo.sv blh_pipe.sv blh_reset_ctrl.sv blh_reach_stage.sv blh_part_guard.sv blh_part_seq.sv blh_prpg.sv blh_decomp.sv blh_compactor.sv blh_misr.sv blh_clk_ctrl.sv blh_pat_seq.sv blh_slice.sv blh_formal_slice.sv blh_formal_abort_slice.sv
 prep -top blh_formal_abort_slice
 
 [files]
@@ -28,6 +28,7 @@ rtl/common/blh_reset_sync.sv
 rtl/common/blh_fifo.sv
 rtl/common/blh_pipe.sv
 rtl/common/blh_reset_ctrl.sv
+rtl/fabric/blh_reach_stage.sv
 rtl/slice/blh_part_guard.sv
 rtl/slice/blh_part_seq.sv
 rtl/slice/blh_prpg.sv

@@ -40,6 +40,7 @@ module blh_formal_abort_slice
   logic owed_q;
   logic end_resend;
   logic recovery_start;
+  logic later_run_start;
   logic recover_taken_q;
   logic end_resend_q;
 
@@ -142,6 +143,8 @@ module blh_formal_abort_slice
   assign end_resend = dut.slice.part_seq.end_resend;
   assign recovery_start = dut.slice.part_seq.state_change
       && dut.slice.part_seq.state_d == SEQ_RECOVERY;
+  assign later_run_start = recovery_start
+      || (dut.slice.part_seq.state_change && dut.slice.part_seq.run_start);
 
   always_ff @(posedge clk) begin
     slice_rst_n_q <= slice_rst_n;
@@ -167,7 +170,7 @@ module blh_formal_abort_slice
     end_resend_q <= end_resend;
     if (init_q) begin
       recover_taken_q <= 1'b0;
-    end else if (recovery_start && !end_resend) begin
+    end else if (later_run_start && !end_resend) begin
       recover_taken_q <= 1'b1;
     end else if (end_leave && !end_resend_q) begin
       recover_taken_q <= 1'b0;
@@ -175,9 +178,9 @@ module blh_formal_abort_slice
   end
 
   // Send a kept end again exactly when the reset cleared its first copy, and
-  // never end the same run again through a recovery. A recovery that
-  // started after the end left, by a recover command or an earlier warm
-  // reset, ends with its own end.
+  // never end the same run again through a recovery. A run or a recovery
+  // that started after the end left, by a start, a recover command or an
+  // earlier warm reset, ends with its own end.
   always_comb begin
     if (!init_q && end_resend) begin
       assert (owed_q);

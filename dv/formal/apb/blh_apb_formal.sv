@@ -92,13 +92,17 @@ module blh_apb_formal
         assert (core_rst_n && u_access.u_apb.issued_q);
       end
       if (u_reset_ctrl.state_q != RESET_RUN) begin
-        assert (guard_freeze && u_access.guard_freeze_q);
+        assert (guard_freeze);
+        if (u_reset_ctrl.state_q != RESET_FREEZE || int'(u_reset_ctrl.count_q) >= FABRIC_STAGES)
+        begin
+          assert (u_access.guard_freeze_q);
+        end
       end
       if (u_access.u_apb.issued_q && core_rst_n) begin
         assert (u_access.u_apb.write_done_q || apb_read_q1 || apb_read_q2);
         if (u_reset_ctrl.state_q != RESET_RUN) begin
           assert (u_reset_ctrl.state_q == RESET_FREEZE);
-          if (u_reset_ctrl.count_q != '0) begin
+          if (int'(u_reset_ctrl.count_q) > FABRIC_STAGES) begin
             assert (apb_read_q2 && !u_access.u_apb.write_done_q);
           end
         end

@@ -20,8 +20,8 @@ prove_small: abc pdr
 cover: smtbmc yices
 
 [script]
-~prove_small: read_slang --top blh_formal_pat_drain blh_build_pkg_formal.sv blh_pkg.sv blh_sync.sv blh_sync_hold.sv blh_reset_sync.sv blh_fifo.sv blh_pipe.sv blh_reset_ctrl.sv blh_part_guard.sv blh_part_seq.sv blh_prpg.sv blh_decomp.sv blh_compactor.sv blh_misr.sv blh_clk_ctrl.sv blh_pat_seq.sv blh_slice.sv blh_formal_slice.sv blh_formal_pat_drain.sv
-prove_small: read_slang --top blh_formal_pat_drain blh_build_pkg.sv blh_pkg.sv blh_sync.sv blh_sync_hold.sv blh_reset_sync.sv blh_fifo.sv blh_pipe.sv blh_reset_ctrl.sv blh_part_guard.sv blh_part_seq.sv blh_prpg.sv blh_decomp.sv blh_compactor.sv blh_misr.sv blh_clk_ctrl.sv blh_pat_seq.sv blh_slice.sv blh_formal_slice.sv blh_formal_pat_drain.sv
+~prove_small: read_slang --top blh_formal_pat_drain blh_build_pkg_formal.sv blh_pkg.sv blh_sync.sv blh_sync_hold.sv blh_reset_sync.sv blh_fifo.sv blh_pipe.sv blh_reset_ctrl.sv blh_reach_stage.sv blh_part_guard.sv blh_part_seq.sv blh_prpg.sv blh_decomp.sv blh_compactor.sv blh_misr.sv blh_clk_ctrl.sv blh_pat_seq.sv blh_slice.sv blh_formal_slice.sv blh_formal_pat_drain.sv
+prove_small: read_slang --top blh_formal_pat_drain blh_build_pkg.sv blh_pkg.sv blh_sync.sv blh_sync_hold.sv blh_reset_sync.sv blh_fifo.sv blh_pipe.sv blh_reset_ctrl.sv blh_reach_stage.sv blh_part_guard.sv blh_part_seq.sv blh_prpg.sv blh_decomp.sv blh_compactor.sv blh_misr.sv blh_clk_ctrl.sv blh_pat_seq.sv blh_slice.sv blh_formal_slice.sv blh_formal_pat_drain.sv
 prep -top blh_formal_pat_drain
 
 [files]
@@ -34,6 +34,7 @@ rtl/common/blh_reset_sync.sv
 rtl/common/blh_fifo.sv
 rtl/common/blh_pipe.sv
 rtl/common/blh_reset_ctrl.sv
+rtl/fabric/blh_reach_stage.sv
 rtl/slice/blh_part_guard.sv
 rtl/slice/blh_part_seq.sv
 rtl/slice/blh_prpg.sv

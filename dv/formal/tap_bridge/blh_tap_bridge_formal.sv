@@ -44,10 +44,20 @@ module blh_tap_bridge_formal
   logic core_idle;
   logic reset_since_start_q;
   logic tap_reset_in_flight_q;
+  logic access_guard_freeze_q;
 
   `include "blh_formal_reset_ctrl.svh"
 
   assign tck_rst_n = trst_n && core_por_n;
+
+  // Register the staged freeze as Access does before the bridge
+  always_ff @(posedge clk or negedge core_por_n) begin
+    if (!core_por_n) begin
+      access_guard_freeze_q <= 1'b1;
+    end else begin
+      access_guard_freeze_q <= reach_access_guard_freeze;
+    end
+  end
 
   // Present an update as the TAP controller does, from tck flops
   always_ff @(posedge tck or negedge tck_rst_n) begin
@@ -69,7 +79,7 @@ module blh_tap_bridge_formal
       .clk            (clk),
       .por_n          (core_por_n),
       .rst_n          (core_rst_n),
-      .guard_freeze   (guard_freeze),
+      .guard_freeze   (access_guard_freeze_q),
       .tap_req        (tap_req),
       .tap_grant      (tap_grant),
       .tap_write_error(tap_write_error),
@@ -78,7 +88,7 @@ module blh_tap_bridge_formal
 
   // Grant as the register file does, never while the guard is frozen, and
   // answer a TAP read two cycles after its grant
-  assign tap_grant = grant_offer && tap_req.valid && !guard_freeze;
+  assign tap_grant = grant_offer && tap_req.valid && !access_guard_freeze_q;
 
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -175,7 +185,7 @@ module blh_tap_bridge_formal
       if (u_bridge.ack_q) begin
         assert (u_bridge.core_state_q == CORE_ACK);
       end
-      if (!core_rst_n && !guard_freeze) begin
+      if (!core_rst_n && !access_guard_freeze_q) begin
         assert (owed == 2'd0 && core_idle && !u_bridge.req_q);
         assert (!u_bridge.core_active_q && !u_bridge.core_active_tck);
       end
