@@ -15,6 +15,8 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 COLUMNS = "id unit file line class operator fault old new test anchor".split()
 PROOF = ("eqy ", "sby ")
+# A formal task that must fail on the mutated copy, judged like a test
+FORMAL = "formal "
 SEED = "bloemhof"
 
 # Fastest test for each file, longest prefix wins
@@ -38,7 +40,7 @@ TARGETS = [
     ("test-diag-record-", "build/sched/diag/record-small/Vblh_diag_record_tb", 30),
     ("test-diag-", "build/sched/diag/small/Vblh_diag_tb", 30), ("test-fabric-", "build/fabric/small/obj/sim", 30),
     ("test-part-seq-", "build/part_seq/small/obj/sim", 30), ("test-common", "build/tests/small/*/obj/sim", 20),
-    ("eqy ", None, 200), ("sby ", None, 200)]
+    ("eqy ", None, 200), ("sby ", None, 200), (FORMAL, None, 60)]
 
 # Lines a draw takes or passes over
 HANDSHAKE = re.compile(r"valid|ready|ack|grant|credit|full|empty|pop|push|take|fire|done|req")
@@ -258,11 +260,11 @@ def run_one(row, work, timeout):
     # lists are emptied, so that a failing test is never a kill. A run stops at
     # its first failed RTL assertion, or in the Access testbench its first
     # failed check, either of which already fails the test.
-    timeout *= 2 if test.startswith(PROOF) else 6 if not row["file"] else 3 if test.startswith("test-top") else 1
+    timeout *= 2 if test.startswith(PROOF + (FORMAL,)) else 6 if not row["file"] else 3 if test.startswith("test-top") else 1
     env = dict(os.environ, TMPDIR="/tmp")
     if test.startswith("eqy "):
         command = ["eqy", "-j", "2", "-f", test.split()[1], "-d", "build/eqy"]
-    elif test.startswith("sby "):
+    elif test.startswith(("sby ", FORMAL)):
         command = ["sby", "-f", "-d", "build/sby"] + test.split()[1:]
     else:
         if shutil.which("ccache"):
@@ -296,6 +298,16 @@ def run_one(row, work, timeout):
         status = 0 if os.path.exists(status_file) and open(status_file).read().split()[:1] == ["PASS"] else 1
     if status is None or test.startswith(PROOF):
         verdict = "TIMED OUT" if status is None else "proved equivalent" if status == 0 else "PROOF FAILED"
+    elif test.startswith(FORMAL):
+        # Only a failed property kills. A design that does not elaborate stops
+        # SymbiYosys with ERROR, which is a build error.
+        result = open(status_file).read().split()[:1] if os.path.exists(status_file) else []
+        if result in (["PASS"], ["FAIL"]):
+            shutil.rmtree(copy, ignore_errors=True)
+            verdict = ("passes" if result == ["PASS"] else "FAILS UNMUTATED") if not row["file"] else \
+                "killed" if result == ["FAIL"] else "SURVIVED"
+        else:
+            verdict = "BUILD ERROR"
     elif not glob.glob(os.path.join(copy, next(sim for prefix, sim, _ in TARGETS if test.startswith(prefix)))):
         verdict = "BUILD ERROR"
     else:
