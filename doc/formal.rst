@@ -577,10 +577,8 @@ reset fails them.
      - ``end_resent_only_if_stopped``, ``stopped_end_resent``,
        ``resent_end_unchanged`` (the checker also compares the resent
        contents with the first copy) and ``no_recovery_after_resend``. The
-       checker follows the ends across the warm reset on ``por_n``. It
-       counts only a recovery as a later run, not a start, so a start
-       within ``RUN_END_WATCH`` cycles of a resend that a second warm reset
-       cuts fails it.
+       checker follows the ends across the warm reset on ``por_n``, and
+       counts a recovery or a start as a later run, as the proof does.
    * - Window RAM port
      - ``blh_access_chk``
      - ``window_idle_in_freeze``, ``window_merge_follows_read``,

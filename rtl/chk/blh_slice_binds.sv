@@ -50,7 +50,8 @@ bind blh_slice blh_slice_reset_chk slice_reset_chk (
     .guard_seq_end     (guard_seq_end),
     .end_resend        (part_seq.end_resend),
     .seq_state_change  (part_seq.state_change),
-    .seq_state_next    (part_seq.state_d)
+    .seq_state_next    (part_seq.state_d),
+    .seq_run_start     (part_seq.run_start)
 );
 
 bind blh_pat_seq blh_pat_drain_chk pat_drain_chk (

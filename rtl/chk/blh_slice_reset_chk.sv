@@ -12,7 +12,8 @@ module blh_slice_reset_chk
     input blh_slice_done_t guard_seq_end,
     input logic end_resend,
     input logic seq_state_change,
-    input logic [3:0] seq_state_next
+    input logic [3:0] seq_state_next,
+    input logic seq_run_start
 );
 
   // Recovery state code as numbered in blh_part_seq
@@ -82,7 +83,7 @@ module blh_slice_reset_chk
         owed_q <= 1'b1;
       end
       end_resend_q <= end_resend;
-      if (recovery_start && !end_resend) begin
+      if ((recovery_start || seq_run_start) && !end_resend) begin
         recover_taken_q <= 1'b1;
       end else if (end_leave && !end_resend_q) begin
         recover_taken_q <= 1'b0;
@@ -121,8 +122,8 @@ module blh_slice_reset_chk
   assert property (end_resend |-> guard_seq_end == copy_q);
 
   // Never end a run both with its kept end and with a recovery. A recovery
-  // that started after the end left, by a recover command or an earlier warm
-  // reset, ends with its own end.
+  // or a run that started after the end left, by a recover command, an
+  // earlier warm reset or a new start, ends with its own end.
   no_recovery_after_resend :
   assert property (end_resend && !recover_taken_q |-> !recovery_start);
 
