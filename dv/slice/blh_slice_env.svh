@@ -81,13 +81,15 @@ class blh_slice_env;
     wait_cycles(8);
   endtask
 
-  // Release por_n, then rst_n, then the freeze as the reset controller does
+  // Release por_n, then rst_n, then the freeze as the reset controller does,
+  // and wait until the thaw is a cycle from the slice's guard
   task release_power_on();
     vif.por_n = 1'b1;
     wait_cycles(3);
     vif.rst_n = 1'b1;
     wait_cycles(RESET_FREEZE_TRAIL);
     vif.guard_freeze = 1'b0;
+    wait_cycles(blh_slice_fabric::FREEZE_TRANSIT - 1);
   endtask
 
   // Set the partition up for a run: chain length, faults and clock ratios

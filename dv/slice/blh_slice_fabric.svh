@@ -4,6 +4,10 @@
 // snapshot words, controls, prefetch replies, record credits, rerun grants
 // and ATE words and credits. Checks the slice's side of each protocol.
 class blh_slice_fabric;
+  // Cycles from the reset controller's freeze flop to the slice's guard: the
+  // reach stages and the slice's boundary flop
+  localparam int unsigned FREEZE_TRANSIT = FABRIC_STAGES + 1;
+
   virtual blh_slice_if vif;
   int unsigned partition;
 
@@ -72,7 +76,8 @@ class blh_slice_fabric;
   longint ate_out_credit_due[$];
 
   // Warm reset sequence state, and the cycles in which the last sequence
-  // drove the freeze, asserted rst_n and released the freeze
+  // drove the freeze, asserted rst_n and released the freeze at the reset
+  // controller
   int reset_phase;
   longint reset_next;
   longint freeze_cycle;
@@ -327,12 +332,24 @@ class blh_slice_fabric;
     warm_reset_request = 1;
   endfunction
 
+  // The sequence stays busy until the thaw is a cycle from the slice's guard
   function bit warm_reset_busy();
     return warm_reset_request || reset_phase != 0;
   endfunction
 
+  // First cycle in which the slice's guard is frozen, and first in which it
+  // is no longer frozen, for the last sequence
+  function longint guard_freeze_cycle();
+    return freeze_cycle + longint'(FREEZE_TRANSIT);
+  endfunction
+
+  function longint guard_thaw_cycle();
+    return thaw_cycle + longint'(FREEZE_TRANSIT);
+  endfunction
+
   // Follow the reset controller's sequence. Its freeze flop rises a cycle
   // before the lead count starts, and falls the trail after rst_n rises.
+  // Both edges then cross the reach stages to the slice.
   protected function void step_reset(longint now);
     if (warm_reset_request && reset_phase == 0) begin
       warm_reset_request = 0;
@@ -352,6 +369,9 @@ class blh_slice_fabric;
     end else if (reset_phase == 3 && now >= reset_next) begin
       vif.guard_freeze = 1'b0;
       thaw_cycle = now;
+      reset_phase = 4;
+      reset_next = now + longint'(FREEZE_TRANSIT - 1);
+    end else if (reset_phase == 4 && now >= reset_next) begin
       reset_phase = 0;
     end
   endfunction

@@ -9,10 +9,13 @@ module blh_slice_tb;
 
   localparam int unsigned PARTITION = (NUM_PARTITIONS > 4) ? 5 : 2;
   localparam longint TEST_CYCLE_LIMIT = 64'd6_000_000;
+  // The fabric's port flop and the reach stages, in front of the slice's boundary flop
+  localparam int unsigned PHASE_REF_STAGES = FABRIC_ONE_WAY - 1;
 
   logic clk;
   logic phase_ref;
-  logic [FABRIC_STAGES-1:0] phase_ref_stage_q;
+  logic [PHASE_REF_STAGES-1:0] phase_ref_stage_q;
+  logic [FABRIC_STAGES-1:0] freeze_stage_q;
   logic [63:0] cycle;
   logic [0:0][NUM_DOMAINS-1:0][1:0] ratio;
   logic [0:0][NUM_DOMAINS-1:0] domain_edge;
@@ -36,9 +39,18 @@ module blh_slice_tb;
       .domain_clk ()
   );
 
-  // Pass the reference through the fabric's stages, as the top level does
+  // Pass the reference through the fabric's port flop and the reach stages
   always_ff @(posedge clk) begin
     phase_ref_stage_q <= {phase_ref_stage_q, phase_ref};
+  end
+
+  // Pass the reset controller's freeze through the reach stages, which power up frozen
+  always_ff @(posedge clk or negedge vif.por_n) begin
+    if (!vif.por_n) begin
+      freeze_stage_q <= '1;
+    end else begin
+      freeze_stage_q <= {freeze_stage_q, vif.guard_freeze};
+    end
   end
 
   blh_slice dut (
@@ -46,8 +58,8 @@ module blh_slice_tb;
       .rst_n                   (vif.rst_n),
       .por_n                   (vif.por_n),
       .top_slice_part_index    (PART_W'(PARTITION)),
-      .reset_slice_guard_freeze(vif.guard_freeze),
-      .fabric_slice_phase_ref  (phase_ref_stage_q[FABRIC_STAGES-1]),
+      .reset_slice_guard_freeze(freeze_stage_q[FABRIC_STAGES-1]),
+      .fabric_slice_phase_ref  (phase_ref_stage_q[PHASE_REF_STAGES-1]),
       .fabric_slice_snap_word  (vif.snap_word),
       .fabric_slice_glb_cfg    (vif.glb_cfg),
       .fabric_slice_down       (vif.down),

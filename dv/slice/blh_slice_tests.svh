@@ -671,8 +671,9 @@ class blh_slice_tests;
     end
 
     // Decide from the ports whether the sequencer had seen the acknowledge.
-    // The sequencer freezes a cycle after the port, behind the boundary flop.
-    freeze_cycle = env.now + 2;
+    // The reset controller drives the freeze in the next cycle, and it reaches
+    // the sequencer through the reach stages and the boundary flop.
+    freeze_cycle = env.now + 1 + longint'(blh_slice_fabric::FREEZE_TRANSIT);
     if (!vif.quiesce_req || env.monitor.ack_rise < 0) expect_recovery = 0;
     else if (freeze_cycle >= env.monitor.ack_rise + 4) expect_recovery = 1;
     else expect_recovery = -1;

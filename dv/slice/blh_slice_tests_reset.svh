@@ -2,14 +2,16 @@
   // Warm reset across the end of a run
   // ---------------------------------------------------------------------------
 
-  // Cycles from a run end at the slice's fabric port to sm_done, and from the
-  // end leaving the sequencer to the fabric port, as the specification gives
-  // them for run ends across a warm reset
-  localparam int unsigned END_PORT_TO_DONE = (NUM_PARTITIONS > 4) ? 4 : 3;
+  // Cycles from a run end leaving the sequencer to sm_done (L) and to the
+  // slice's fabric port, and from that port to sm_done, as the specification
+  // gives them for run ends across a warm reset
+  localparam int unsigned END_SEQ_TO_DONE = FABRIC_ROUND_TRIP / 2 + UNIT_PORT_STAGES + 2;
   localparam int unsigned END_SEQ_TO_PORT = 2;
+  localparam int unsigned END_PORT_TO_DONE = END_SEQ_TO_DONE - END_SEQ_TO_PORT;
 
-  // Cycles from the first unfrozen cycle to a kept end at the fabric port
-  localparam int unsigned END_THAW_TO_PORT = 3;
+  // Cycles from the first unfrozen cycle to a kept end at the fabric port. The
+  // end reaches sm_done L + 1 cycles after that cycle.
+  localparam int unsigned END_THAW_TO_PORT = END_SEQ_TO_DONE + 1 - END_PORT_TO_DONE;
 
   // Core reset widths of the sweep: one cycle, and longer than the freeze lead
   localparam int unsigned END_RESET_SHORT = 1;
@@ -206,8 +208,8 @@
       return;
     end
 
-    // Place the internal reset, which the testbench asserts three cycles
-    // after it drives the freeze, a cycle after the request
+    // Place the internal reset, which the testbench asserts the freeze lead
+    // and a cycle after it drives the freeze, a cycle after the request
     port_cycle = anchor + distance;
     leave_cycle = port_cycle - longint'(END_SEQ_TO_PORT);
     reset_target = leave_cycle + longint'(offset);
@@ -229,7 +231,7 @@
     env.fabric.warm_reset(width);
 
     // Take the values the guard holds in the first frozen cycle at the slice
-    env.wait_cycles(2);
+    env.wait_cycles(1 + blh_slice_fabric::FREEZE_TRANSIT);
     frozen_cycle = env.now;
     frozen_clamp = vif.clamp;
     frozen_quiesce = vif.quiesce_req;
@@ -238,7 +240,9 @@
     knobs = vif.knobs;
     knobs.cg_check_off = 1'b0;
     vif.knobs = knobs;
-    if (env.fabric.reset_cycle != reset_target || frozen_cycle != reset_target - 2) begin
+    if (env.fabric.reset_cycle != reset_target ||
+        frozen_cycle != env.fabric.guard_freeze_cycle() ||
+        frozen_cycle != reset_target - longint'(SLICE_FREEZE_LEAD)) begin
       blh_slice_log::error($sformatf(
                            "%s: reset in cycle %0d and freeze seen in %0d, placed for %0d",
                            name,
@@ -322,11 +326,11 @@
 
     // A kept end leaves the slice a fixed time after the thaw, with its bitmap
     if ((outcome == OUTCOME_RESENT || outcome == OUTCOME_KEPT) && delivered.size() == 1) begin
-      if (delivered_cycles[0] != env.fabric.thaw_cycle + 1 + longint'(END_THAW_TO_PORT)) begin
+      if (delivered_cycles[0] != env.fabric.guard_thaw_cycle() + longint'(END_THAW_TO_PORT)) begin
         blh_slice_log::error($sformatf(
                              "%s: kept end at the fabric port %0d cycles after the thaw",
                              name,
-                             delivered_cycles[0] - env.fabric.thaw_cycle - 1
+                             delivered_cycles[0] - env.fabric.guard_thaw_cycle()
                              ));
       end
       if ((kind == END_PASS || kind == END_FAIL) &&

@@ -2,7 +2,7 @@
 
 class diag_env;
   localparam int unsigned GRANT_WINDOW = CENTRAL_ROUND_TRIP + 8;
-  localparam int unsigned END_FLIGHT = FABRIC_STAGES + 3 + UNIT_PORT_STAGES;
+  localparam int unsigned END_FLIGHT = FABRIC_ONE_WAY + 2 + UNIT_PORT_STAGES;
 
   virtual blh_diag_if vif;
   virtual blh_diag_if mon;

@@ -9,14 +9,21 @@ module blh_diag_record_tb;
   // A run takes about 24,000 cycles, so a stuck record path stops here
   localparam longint unsigned CYCLE_LIMIT = 200_000;
 
+  // Flops between the slice's output flops and the record path: the reach
+  // stages and the fabric's port flops
+  localparam int unsigned SLICE_STAGES = FABRIC_ONE_WAY - 1;
+
+  // Cycles for a record, a drop or a credit to settle on both sides
+  localparam int unsigned SETTLE_CYCLES = 2 * FABRIC_ROUND_TRIP + 4;
+
   logic clk;
   logic rst_n;
 
   blh_record_msg_t [P-1:0] model_record;
   blh_slice_status_t [P-1:0] model_status;
-  blh_record_msg_t [P-1:0] up_record_q[FABRIC_STAGES];
-  blh_slice_status_t [P-1:0] up_status_q[FABRIC_STAGES];
-  logic [P-1:0] down_credit_q[FABRIC_STAGES];
+  blh_record_msg_t [P-1:0] up_record_q[SLICE_STAGES];
+  blh_slice_status_t [P-1:0] up_status_q[SLICE_STAGES];
+  logic [P-1:0] down_credit_q[SLICE_STAGES];
   blh_record_msg_t [P-1:0] slice_record;
   blh_slice_status_t [P-1:0] slice_status;
   blh_slice_status_t [P-1:0] central_status;
@@ -63,20 +70,20 @@ module blh_diag_record_tb;
     forever #1 clk = !clk;
   end
 
-  // Model the fabric registers in both directions
+  // Model the reach stages and the fabric's port flops in both directions
   always_ff @(posedge clk) begin
     up_record_q[0]   <= rst_n ? model_record : '0;
     up_status_q[0]   <= rst_n ? model_status : '0;
     down_credit_q[0] <= rst_n ? record_credit : '0;
-    for (int unsigned stage = 1; stage < FABRIC_STAGES; stage++) begin
+    for (int unsigned stage = 1; stage < SLICE_STAGES; stage++) begin
       up_record_q[stage]   <= up_record_q[stage-1];
       up_status_q[stage]   <= up_status_q[stage-1];
       down_credit_q[stage] <= down_credit_q[stage-1];
     end
   end
 
-  assign slice_record = up_record_q[FABRIC_STAGES-1];
-  assign slice_status = up_status_q[FABRIC_STAGES-1];
+  assign slice_record = up_record_q[SLICE_STAGES-1];
+  assign slice_status = up_status_q[SLICE_STAGES-1];
 
   blh_fabric_record u_record (
       .clk                       (clk),
@@ -158,7 +165,7 @@ module blh_diag_record_tb;
       model_record[p].valid <= 1'b0;
       model_status[p].record_dropped <= 1'b0;
       model_status[p].record_discard <= discard_level[p];
-      if (rst_n && down_credit_q[FABRIC_STAGES-1][p]) begin
+      if (rst_n && down_credit_q[SLICE_STAGES-1][p]) begin
         if (credit_held[p]) begin
           fail($sformatf("slice %0d: credit while one is held", p));
         end
@@ -296,7 +303,7 @@ module blh_diag_record_tb;
   // Check the dropped count and the credit after the waiting record has gone,
   // then that the log holds only the fill
   task automatic check_removed(string what, int unsigned slice, int unsigned dropped);
-    cycles(4 * FABRIC_STAGES + 8);
+    cycles(SETTLE_CYCLES);
     if (log_status.dropped != 16'(dropped)) begin
       fail($sformatf("%s: dropped count %0d, %0d expected", what, log_status.dropped, dropped));
     end
@@ -354,7 +361,7 @@ module blh_diag_record_tb;
           pop_once = 1'b1;
         end
       join
-      cycles(4 * FABRIC_STAGES + 8);
+      cycles(SETTLE_CYCLES);
       if (!credit_held[slice] || credits[slice] != sends[slice]) begin
         fail($sformatf("race %0d: %0d credits for %0d sends", offset, credits[slice], sends[slice]
              ));
@@ -425,7 +432,7 @@ module blh_diag_record_tb;
       seed = 1;
     end
     void'($urandom(seed));
-    $display("record path test: %0d partitions, fabric stages %0d, seed %0d", P, FABRIC_STAGES,
+    $display("record path test: %0d partitions, reach stages %0d, seed %0d", P, FABRIC_STAGES,
              seed);
     errors = 0;
     sequence_number = 0;

@@ -5,7 +5,10 @@ module blh_diag_tb;
   import blh_pkg::*;
   import blh_diag_tb_pkg::*;
 
-  localparam int unsigned UP_STAGES = FABRIC_STAGES + 1;
+  // Flops between Diag and the slice logic: the fabric's port flops, the reach
+  // stages and the slice's boundary flops
+  localparam int unsigned DOWN_STAGES = FABRIC_ONE_WAY - 1;
+  localparam int unsigned UP_STAGES = FABRIC_ONE_WAY;
 
   logic clk;
   blh_diag_if vif (.clk(clk));
@@ -14,7 +17,7 @@ module blh_diag_tb;
   blh_slice_status_t slice_status[NUM_PARTITIONS];
   blh_slice_status_t [NUM_PARTITIONS-1:0] central_status;
   blh_slice_status_t [NUM_PARTITIONS-1:0] up_q[UP_STAGES];
-  logic [NUM_PARTITIONS-1:0] grant_q[FABRIC_STAGES];
+  logic [NUM_PARTITIONS-1:0] grant_q[DOWN_STAGES];
 
   initial begin
     clk = 1'b0;
@@ -47,7 +50,7 @@ module blh_diag_tb;
       .diag_access_result       (vif.result)
   );
 
-  // Model the fabric registers in both directions
+  // Model the fabric's port flops, the reach stages and the slice's flops in both directions
   always_ff @(posedge clk) begin
     for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
       up_q[0][p] <= vif.rst_n ? slice_status[p] : '0;
@@ -56,7 +59,7 @@ module blh_diag_tb;
       up_q[stage] <= up_q[stage-1];
     end
     grant_q[0] <= vif.rerun_grant;
-    for (int unsigned stage = 1; stage < FABRIC_STAGES; stage++) begin
+    for (int unsigned stage = 1; stage < DOWN_STAGES; stage++) begin
       grant_q[stage] <= grant_q[stage-1];
     end
   end
@@ -113,7 +116,7 @@ module blh_diag_tb;
       for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
         next_status[p] = slice_status[p];
       end
-      env.drive(next_status, grant_q[FABRIC_STAGES-1]);
+      env.drive(next_status, grant_q[DOWN_STAGES-1]);
       for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
         slice_status[p] <= next_status[p];
       end
@@ -151,7 +154,7 @@ module blh_diag_tb;
     end
     if (power_on) vif.por_n <= 1'b1;
     vif.rst_n <= 1'b1;
-    cycles(FABRIC_STAGES + 2);
+    cycles(UP_STAGES + 1);
     running = 1;
   endtask
 
@@ -204,7 +207,7 @@ module blh_diag_tb;
       seed = 1;
     end
     void'($urandom(seed));
-    $display("diag unit test: %0d partitions, fabric stages %0d, seed %0d", NUM_PARTITIONS,
+    $display("diag unit test: %0d partitions, reach stages %0d, seed %0d", NUM_PARTITIONS,
              FABRIC_STAGES, seed);
     env = new(vif, mon);
     irq_errors = 0;

@@ -57,8 +57,8 @@
   always #5 clk = !clk;
 
   always @(posedge clk) cycle <= cycle + 1;
-  // Send the reference through as many stages as the fabric has
-  always @(negedge clk) phase_ref <= ((cycle + 4 - int'(FABRIC_STAGES % 4)) % 4 == 0);
+  // Delay the reference by the fabric's port flop and the reach stages
+  always @(negedge clk) phase_ref <= ((cycle + 4 - int'((FABRIC_ONE_WAY - 1) % 4)) % 4 == 0);
 
   // Thaw the guard after the reset, with the margin the reset controller
   // keeps at the slice flops
