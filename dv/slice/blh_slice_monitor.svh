@@ -152,10 +152,10 @@ class blh_slice_monitor;
     ctrl = port_ctrl();
     if (now >= trace_from && now <= trace_to) begin
       $display(
-          "[%0d] edge %b cg_en %b strobe %b scan_en %b tp_en %h clamp %b rst %b/%b q %b/%b in %h out %h busy %b stop %b",
+          "[%0d] edge %b cg_en %b strobe %b scan_en %b tp_en %h clamp %b rst %b/%b q %b/%b in %h out %h busy %b stop %b frozen %b core %b",
           now, vif.domain_edge, ctrl.cg_en, vif.edge_strobe, ctrl.scan_en, ctrl.tp_en, ctrl.clamp,
           ctrl.reset_req, vif.reset_done, ctrl.quiesce_req, vif.quiesce_ack, vif.scan_in,
-          vif.scan_out, vif.up.status.busy, vif.up.status.stopped);
+          vif.scan_out, vif.up.status.busy, vif.up.status.stopped, vif.guard_frozen, vif.rst_n);
     end
 
     // Record the edges of the handshake and control signals
@@ -326,8 +326,12 @@ class blh_slice_monitor;
         blh_slice_log::error($sformatf("output changed while frozen: %p, frozen %p", ctrl, frozen));
       end
     end
+
+    // Clocks stay off while the clamp is high. An out-of-service partition
+    // whose clamp fell in the release keeps every clock on.
     if (now >= freeze_start + 2) begin
-      if (frozen_out_of_service ? (ctrl.cg_en != '0) : (ctrl.cg_en != frozen.cg_en)) begin
+      if (!frozen_out_of_service ? (ctrl.cg_en != frozen.cg_en) :
+          (ctrl.cg_en != {NUM_DOMAINS{!frozen.clamp}})) begin
         freeze_errors++;
         if (freeze_errors <= 4) begin
           blh_slice_log::error(

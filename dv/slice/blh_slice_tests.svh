@@ -654,8 +654,11 @@ class blh_slice_tests;
   task warm_reset_at(blh_slice_point_e point, int unsigned offset);
     blh_slice_run run;
     bit reached;
-    int expect_recovery;
-    longint freeze_cycle;
+    bit expect_recovery;
+    bit expect_kept;
+    bit released;
+    blh_part_ctrl_t frozen;
+    blh_slice_done_t delivered[$];
     string name;
     name = $sformatf("warm_reset_%s_%0d", point.name(), offset);
     blh_slice_log::context_name = name;
@@ -669,30 +672,30 @@ class blh_slice_tests;
         return;
       end
     end
-
-    // Decide from the ports whether the sequencer had seen the acknowledge.
-    // The reset controller drives the freeze in the next cycle, and it reaches
-    // the sequencer through the reach stages and the boundary flop.
-    freeze_cycle = env.now + 1 + longint'(blh_slice_fabric::FREEZE_TRANSIT);
-    if (!vif.quiesce_req || env.monitor.ack_rise < 0) expect_recovery = 0;
-    else if (freeze_cycle >= env.monitor.ack_rise + 4) expect_recovery = 1;
-    else expect_recovery = -1;
-    if (point == AT_ACK_LOW) expect_recovery = 0;
     env.fabric.grant_hold = 0;
     env.fabric.table_hold = 0;
     env.fabric.hold = 0;
     env.fabric.dones.delete();
     apply_warm_reset(3 + $urandom % 8);
-    if (expect_recovery >= 0 && env.monitor.frozen_out_of_service != expect_recovery[0]) begin
+
+    // Decide from the ports in the first frozen cycle. The partition is out
+    // of service with clamp high, or with clamp fallen in the release and
+    // quiesce_req still high. A run released further is in its release wait.
+    frozen = env.monitor.frozen;
+    released = point != AT_IDLE && env.monitor.clamp_fall >= 0 &&
+        env.monitor.clamp_fall <= env.monitor.freeze_start;
+    expect_recovery = frozen.clamp || (released && frozen.quiesce_req);
+    expect_kept = released && !frozen.quiesce_req;
+    if (env.monitor.frozen_out_of_service != expect_recovery) begin
       blh_slice_log::error($sformatf(
-                           "status out_of_service %0b at the freeze, ports say %0d",
+                           "status out_of_service %0b at the freeze, ports say %0b",
                            env.monitor.frozen_out_of_service,
                            expect_recovery
                            ));
     end
 
     // Wait for the recovery to end, or check that nothing reports
-    if (expect_recovery == 1 || (expect_recovery < 0 && env.monitor.frozen_out_of_service)) begin
+    if (expect_recovery) begin
       bit seen;
       env.wait_done(5000, seen);
       if (seen && env.fabric.dones[0].result != RESULT_RECOVERED) begin
@@ -711,19 +714,21 @@ class blh_slice_tests;
                              env.fabric.faulted_cycles
                              ));
       end
-    end else if (point == AT_ACK_LOW) begin
+    end else if (expect_kept) begin
       // The guard keeps the end of a run in its release wait, and the slice
-      // sends it once after the thaw with the run's own result
+      // sends it once after the thaw with the run's own result. Leave out a
+      // copy that the reset cleared between the fabric port and sm_done.
       env.wait_cycles(300);
-      if (env.fabric.dones.size() != 1) begin
+      ends_at_done(delivered);
+      if (delivered.size() != 1) begin
         blh_slice_log::error($sformatf(
                              "%0d dones for a run in its release wait at the warm reset",
-                             env.fabric.dones.size()
+                             delivered.size()
                              ));
-      end else if (int'(env.fabric.dones[0].result) != int'(run.model.result)) begin
+      end else if (int'(delivered[0].result) != int'(run.model.result)) begin
         blh_slice_log::error($sformatf(
                              "kept run end %s, the model gives %s",
-                             env.fabric.dones[0].result.name(),
+                             delivered[0].result.name(),
                              run.model.result.name()
                              ));
       end
@@ -745,7 +750,8 @@ class blh_slice_tests;
     restore_defaults();
     env.wait_released(5000);
     env.wait_cycles(4);
-    if (env.fabric.dones.size() > 1) blh_slice_log::error("more than one done after a warm reset");
+    ends_at_done(delivered);
+    if (delivered.size() > 1) blh_slice_log::error("more than one done after a warm reset");
     env.check_counters();
   endtask
 

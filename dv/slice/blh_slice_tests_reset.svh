@@ -46,6 +46,18 @@
     return end_cycle + longint'(END_PORT_TO_DONE) < env.fabric.reset_cycle;
   endfunction
 
+  // Ends at the fabric port that reach sm_done, leaving out copies that the
+  // last warm reset cleared between the port and sm_done
+  function void ends_at_done(ref blh_slice_done_t delivered[$]);
+    delivered.delete();
+    foreach (env.fabric.dones[i]) begin
+      if (env.fabric.done_cycles[i] >= env.fabric.reset_cycle ||
+          end_reaches_done(env.fabric.done_cycles[i])) begin
+        delivered.push_back(env.fabric.dones[i]);
+      end
+    end
+  endfunction
+
   // Result the run gives without a warm reset, from the model or the kind
   function int end_expected_result(end_kind_e kind, blh_slice_run run);
     case (kind)
