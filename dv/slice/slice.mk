@@ -3,6 +3,7 @@
 # make test-slice                      every test on both builds
 # make test-slice SLICE_TEST=overhead  one test (or a list) on both builds
 # make test-slice SLICE_BUILDS=small   one build
+# make test-slice FABRIC_STAGES=3      another reach-stage count, in its own folder
 #
 # A failed RTL assertion does not stop the simulation, so every check of the
 # test still runs, but it fails the test. To debug, run the simulator with
@@ -26,7 +27,9 @@ SLICE_TEST ?= $(SLICE_TESTS)
 SLICE_SMALL_ONLY := rerun_limit_full
 SLICE_BUILDS ?= small large
 SLICE_SEED ?= 1
-SLICE_OUT ?= build/slice
+# Reach stages each way, empty for each build's own count
+FABRIC_STAGES ?=
+SLICE_OUT ?= build/slice$(if $(FABRIC_STAGES),-stages$(FABRIC_STAGES))
 SLICE_JOBS ?= 2
 # The slice runs are long enough to pay for -O1
 SLICE_OPT ?= -O1
@@ -43,10 +46,11 @@ slice_rtl = -f rtl/blh_lbist_$(1).f \
 .PHONY: test-slice $(addprefix slice-sim-,$(SLICE_BUILDS))
 
 $(addprefix slice-sim-,$(SLICE_BUILDS)): slice-sim-%:
-	@echo "=== slice testbench: build $*"
+	@echo "=== slice testbench: build $*$(if $(FABRIC_STAGES), with $(FABRIC_STAGES) reach stages)"
 	@mkdir -p $(SLICE_OUT)/$*
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --timescale 1ps/1ps --x-assign unique --x-initial unique -j $(SLICE_JOBS) $(COVERAGE_FLAGS) $(SIM_FLAGS) \
+	  $(if $(FABRIC_STAGES),-DBLH_FABRIC_STAGES=$(FABRIC_STAGES)) \
 	  $(call sim_make_flags_at,$(SLICE_OPT)) \
 	  $(call slice_rtl,$*) -f rtl/blh_chk.f -f dv/slice/blh_slice_tb.f $(COVERAGE_SOURCES) \
 	  --top-module blh_slice_tb --Mdir $(SLICE_OUT)/$*/obj -o sim \
