@@ -337,12 +337,8 @@ class blh_slice_fabric;
     return warm_reset_request || reset_phase != 0;
   endfunction
 
-  // First cycle in which the slice's guard is frozen, and first in which it
-  // is no longer frozen, for the last sequence
-  function longint guard_freeze_cycle();
-    return freeze_cycle + longint'(FREEZE_TRANSIT);
-  endfunction
-
+  // First cycle in which the slice's guard is no longer frozen after the
+  // last sequence
   function longint guard_thaw_cycle();
     return thaw_cycle + longint'(FREEZE_TRANSIT);
   endfunction

@@ -220,8 +220,8 @@
       return;
     end
 
-    // Place the internal reset, which the testbench asserts the freeze lead
-    // and a cycle after it drives the freeze, a cycle after the request
+    // Place the internal reset. The testbench drives the freeze a cycle after
+    // the request and asserts the reset the freeze lead and a cycle later.
     port_cycle = anchor + distance;
     leave_cycle = port_cycle - longint'(END_SEQ_TO_PORT);
     reset_target = leave_cycle + longint'(offset);
@@ -253,7 +253,7 @@
     knobs.cg_check_off = 1'b0;
     vif.knobs = knobs;
     if (env.fabric.reset_cycle != reset_target ||
-        frozen_cycle != env.fabric.guard_freeze_cycle() ||
+        frozen_cycle != env.monitor.freeze_start ||
         frozen_cycle != reset_target - longint'(SLICE_FREEZE_LEAD)) begin
       blh_slice_log::error($sformatf(
                            "%s: reset in cycle %0d and freeze seen in %0d, placed for %0d",
