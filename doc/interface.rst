@@ -919,12 +919,12 @@ the slice. An abort that has reached the slice by then gives ABORTED (or
 BUDGET for a budget abort), whatever the state of the release. For an abort
 after ``reset_done`` has risen, this gives the following rule at the ports.
 An abort on ``sm_abort`` in cycle 0 changes the result when the run's
-``sm_done`` comes in cycle 9 or later in the small build, or in cycle 11 or
-later in the large build. The last abort that changes the result is
-therefore high 9 (small) or 11 (large) cycles before ``sm_done``. A
-``CMD_ABORT`` write acts in the same cycle as ``sm_abort`` would in the cycle
-of the write's completion, so its completion must come at least 9 (small) or
-11 (large) cycles before ``sm_done``. An abort at this point never changes the timing of the release,
+``sm_done`` comes in cycle 2 ``S`` + 9 or later, which is cycle 11 in the
+small build and cycle 13 in the large build. The last abort that changes the
+result is therefore high 11 (small) or 13 (large) cycles before
+``sm_done``. A ``CMD_ABORT`` write acts in the same cycle as ``sm_abort``
+would in the cycle of the write's completion, so its completion must come at
+least 11 (small) or 13 (large) cycles before ``sm_done``. An abort at this point never changes the timing of the release,
 so the rule can be checked against the ``sm_done`` cycle of the same run.
 
 An abort that comes after the result is fixed, up to and including the cycle
