@@ -43,7 +43,7 @@ through reset, while the other partitions keep running.
 | Chains per partition, maximum length | 256 x 128 | 64 x 64 |
 | Clock domains per partition | 4 | 2 |
 | ATE channels each way | 32 | 8 |
-| Fabric stages each way (`FABRIC_STAGES`) | 2 | 1 |
+| Reach stages each way between the fabric and each slice (`FABRIC_STAGES`) | 2 | 1 |
 
 - APB4 register port and an IEEE 1149.1 TAP with a register-access data
   register, sharing one register file. The ID register reads 424C0100h.
@@ -70,9 +70,16 @@ through reset, while the other partitions keep running.
   as a macro. Its partition index arrives on `top_slice_part_index`, every
   fabric-facing port is registered inside the slice, and each slice has its
   own reset synchronizers. The central units take their power-on reset from
-  the one synchronizer in the reset controller. The round trip between a
-  central unit and a slice is `FABRIC_ROUND_TRIP` in `blh_pkg` (4 cycles
-  small, 6 large), and every window that depends on it is derived from it.
+  the one synchronizer in the reset controller.
+- Reach stages between the fabric and every slice, `FABRIC_STAGES` each way
+  in a small module of their own (`blh_reach_stage`) that the parent places
+  along the slice's route. Any count of one or more is legal, and a test
+  build sets another with `+define+BLH_FABRIC_STAGES=N`. The fabric block
+  registers every slice-facing port, so the round trip between a central
+  unit and a slice, `FABRIC_ROUND_TRIP` in `blh_pkg`, is 2 `FABRIC_STAGES` +
+  4 cycles (6 small, 8 large), and every window that depends on it is
+  derived from it. The guard freeze travels through the same reach stages,
+  and the reset controller's lead and thaw follow the count.
 - Every central unit registers each input that comes from another central
   unit (`UNIT_PORT_STAGES`), so the large central units can be laid out as
   blocks cut only between flops. The snapshot request is held until Access
@@ -355,8 +362,9 @@ Set `FLOW_HOME` to the flow's `flow` folder. Results go to `build/pnr/`.
 ### Layout results
 
 Every figure below was measured by `make pnr-report` on the named layout,
-after detailed routing, with parasitics extracted from the route, and every
-layout is from this release's RTL. Slack is in ps, so a positive figure is
+after detailed routing, with parasitics extracted from the route. Every
+layout is from the RTL before the reach stages were added (commit
+d12dd54), and no layout has been made from the current RTL. Slack is in ps, so a positive figure is
 met, and TNS is the sum of the negative slacks.
 
 | Figure | Small slice | Large slice | Large `blh_scheduler` | Large `blh_access` | Large `blh_diag` |
@@ -390,7 +398,7 @@ failed global routing where a window bank's pins faced the back of a table
 RAM 4 um away. `blh_fabric` has not been routed (see the known issues).
 
 The small top (`make pnr-small`) was laid out around the routed small slice
-from this release's RTL, with the floorplan and port budget above. Clock
+from the RTL before the reach stages, with the floorplan and port budget above. Clock
 tree synthesis found no setup violation, and hold repair inserted 1,460
 buffers at the 1,336 endpoints below the 40 ps margin. Global routing ended
 with no overflow (13.0% of the routing resources used), and repair with its
@@ -410,7 +418,7 @@ it.
 | `blh_diag` | 20,695 | 0 |
 | `blh_scheduler` | 13,967 | 0 |
 
-Every block is from this release's RTL, synthesized alone with the flow's
+Every block is from the RTL before the reach stages, synthesized alone with the flow's
 `synth` step on its `syn/large/<block>/config.mk`, and the central blocks
 are checked with `scripts/pnr_report.py --synth`. `por_n` counts as a reset in that check,
 so it must reach only clear and preset pins, as Diag's kept fault reports
@@ -420,7 +428,7 @@ beside the two table RAM macros.
 
 Synthesized netlists are timed with ideal clocks and no wire load, so their
 hold figures are weak before the clock tree is built. Both builds were
-synthesized and timed from this release's RTL (`make synth-small`,
+synthesized and timed from the RTL before the reach stages (`make synth-small`,
 `make synth-large`, `make timing`). `blh_access` of the large build was
 synthesized alone and timed with its block SDC (`make synth-central-large`,
 `make timing-central-large-access`).
@@ -456,8 +464,8 @@ fail-log signatures against the reference model, and requires every control
 output to be known from `por_n` release onward (`doc/gate_level.rst`). It
 runs without SDF, with a 10 ps delay on every flop output, so that a flop
 whose clock passes more buffers than its driver's cannot take the driver's
-new value at the same edge. The netlists below are from this release's RTL
-before the scheduler's last timing change.
+new value at the same edge. The netlists below are from the RTL before the
+scheduler's last timing change and before the reach stages.
 
 | Netlist | `bist_e2e` | `reset_warm_short` | Measured by |
 |---|---|---|---|
@@ -475,7 +483,7 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
 
 - The small top has not been routed (`make pnr-small`). Its runs before the
   slices had fixed positions failed detailed placement in CTS after hold
-  repair. Its two runs on this release's RTL, the first from the RTL before
+  repair. Its two runs on the RTL before the reach stages, the first from the RTL before
   the scheduler's last timing change, passed CTS with no setup violation
   and global routing with no overflow. Detailed routing was
   stopped in both: in its first pass at 12.5 GB, because the machine could
@@ -484,7 +492,7 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
   a peak of 20.3 GB, for lack of time (figures under Physical design). By
   those runs it would need about three hours alone on this machine. The gate-level run on the
   routed small build (`make gls-small`) has therefore not been done.
-- The large `blh_access` layout on this release's RTL (`make
+- The large `blh_access` layout on the RTL before the reach stages (`make
   pnr-central-large-access`) routed with no DRC violation and met every
   timing target, but its RAM macros were left off the block's power grid,
   and the flow's power-grid check failed (PSM-0069). The grid fix has been
