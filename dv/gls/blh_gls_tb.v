@@ -13,6 +13,14 @@ module blh_gls_tb;
   localparam HALF_PERIOD_PS = 833;
   localparam TCK_HALF_PERIOD_PS = 10000;
   localparam [1:0] REF_PHASE = 2'd3;
+  // Reach stages of the small build. Every step of a warm reset comes that
+  // many cycles later than it would with none (interface specification,
+  // Warm reset).
+`ifdef BLH_FABRIC_STAGES
+  localparam REACH_STAGES = `BLH_FABRIC_STAGES;
+`else
+  localparam REACH_STAGES = 1;
+`endif
   localparam WATCHDOG_CYCLES = 300000;
 
   // Case file limits
@@ -354,7 +362,7 @@ module blh_gls_tb;
         end
         watch_reset_seen = 1'b1;
       end
-      if (!watch_reset_seen && cycle >= watch_fall + 4 &&
+      if (!watch_reset_seen && cycle >= watch_fall + 4 + REACH_STAGES &&
           part_cg_en[watch_part*DOMAINS+:DOMAINS] !== 0) begin
         error_count();
         $display("%0t ERROR partition %0d: cg_en %b before recovery raised reset_req", $time,
@@ -365,8 +373,8 @@ module blh_gls_tb;
     end
   end
 
-  // Check the frozen outputs from 4 cycles after rst_n falls until 5 cycles
-  // after it rises, and that nothing is offered while the core is in reset
+  // Check the frozen outputs from the freeze until the thaw, and that nothing
+  // is offered while the core is in reset
   reg freeze_active;
   reg freeze_taken;
   reg freeze_rose;
@@ -379,7 +387,7 @@ module blh_gls_tb;
   reg [PARTS*NUM_TP-1:0] frozen_tp_en;
   integer fp;
   always @(negedge clk) begin
-    if (freeze_active && cycle >= watch_fall + 4) begin
+    if (freeze_active && cycle >= watch_fall + 4 + REACH_STAGES) begin
       if (!freeze_taken) begin
         frozen_scan_en = part_scan_en;
         frozen_tp_en = part_tp_en;
@@ -395,7 +403,7 @@ module blh_gls_tb;
         check_value("partitions out of service at the freeze", frozen_out_of_service,
                     1 << watch_part);
       end
-      if (freeze_rose && cycle > freeze_rise + 5) begin
+      if (freeze_rose && cycle > freeze_rise + 5 + REACH_STAGES) begin
         freeze_active = 1'b0;
       end else begin
         for (fp = 0; fp < PARTS; fp = fp + 1) begin
@@ -412,7 +420,8 @@ module blh_gls_tb;
                 part_cg_en[fp*DOMAINS+:DOMAINS]);
           end
         end
-        if (cycle >= watch_fall + 5 && (!freeze_rose || cycle <= freeze_rise + 1) &&
+        if (cycle >= watch_fall + 5 + REACH_STAGES &&
+            (!freeze_rose || cycle <= freeze_rise + 1 + REACH_STAGES) &&
             {sm_done, sm_fault_valid, irq, ate_out_valid, ate_in_ready} !== 0) begin
           error_count();
           $display(
@@ -422,7 +431,7 @@ module blh_gls_tb;
         // A transfer taken before the freeze may still complete in the
         // frozen cycles ahead of the internal reset, so PREADY is checked
         // from the reset cycle on.
-        if (cycle >= watch_fall + 5 && PSEL && PENABLE && PREADY !== 1'b0) begin
+        if (cycle >= watch_fall + 5 + REACH_STAGES && PSEL && PENABLE && PREADY !== 1'b0) begin
           error_count();
           $display("%0t ERROR PREADY %b %0d cycles after rst_n fell", $time, PREADY,
                    cycle - watch_fall);
@@ -1136,11 +1145,13 @@ module blh_gls_tb;
       check_value("APB first read PSLVERR", error, 0);
       check_value("APB first read wait states", apb_waits, 2);
 
-      // Read again at once, set up in the internal reset cycle. The register
+      // Read again at once, set up while the guard is frozen. The register
       // file takes it as the guard thaws and answers two cycles later. The
       // internal reset lasts one cycle or two, the slices leave it two cycles
-      // after the central units and thaw four cycles after that (Warm reset),
-      // so PREADY comes 9 or 10 cycles after the setup cycle.
+      // after the central units and thaw four cycles after that, and every
+      // step comes REACH_STAGES cycles later than with none (Warm reset), so
+      // PREADY comes 9 + REACH_STAGES or 10 + REACH_STAGES cycles after the
+      // setup cycle.
       setup_cycle = cycle;
       apb_transfer(1'b0, REG_BUDGET, 32'h0, 4'h0, 1'b1, rdata, error);
       $display("%0t APB read set up %0d cycles after rst_n fell: %0d wait states, data %h", $time,
@@ -1148,10 +1159,10 @@ module blh_gls_tb;
       check_value("APB read setup cycle after rst_n fell", setup_cycle - watch_fall, 5);
       check_value("APB read after the thaw", rdata, 32'hFFFF);
       check_value("APB read after the thaw PSLVERR", error, 0);
-      if (apb_waits < 8 || apb_waits > 9) begin
+      if (apb_waits < 8 + REACH_STAGES || apb_waits > 9 + REACH_STAGES) begin
         error_count();
-        $display("%0t ERROR APB read after the thaw: %0d wait states, expected 8 or 9", $time,
-                 apb_waits);
+        $display("%0t ERROR APB read after the thaw: %0d wait states, expected %0d or %0d", $time,
+                 apb_waits, 8 + REACH_STAGES, 9 + REACH_STAGES);
       end
 
       // Follow the recovery to RECOVERED and its fault report
