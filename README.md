@@ -169,7 +169,7 @@ applied only to copies under `build/`, never to the RTL.
 | Abort between launch and capture, from `sm_abort` to `clamp` and `reset_req` | within 64 cycles | 8 cycles | 11 cycles | `make test-top` (`invariants_random`) |
 | The same at scan-enable depth 3 | within 64 cycles | 11 cycles | 14 cycles | `make test-top` (`depth_abort`) |
 | Abort to `clamp` and `reset_req` under random traffic with reset and timeout phases, worst of four seeds | within 64 cycles | 11 cycles | 12 cycles | `make test-top` (`random_traffic_s1` to `_s4`) |
-| Abort to `clamp` and `reset_req`, every sequencer state, proved | within 64 cycles | at most 16 of the 57 cycles allowed at the sequencer, formal build | | `make formal` (`abort_bound`, `abort_slice`) |
+| Abort to `clamp` and `reset_req`, every sequencer state, proved | within 64 cycles | at most 16 of the 55 cycles allowed at the sequencer, formal build | | `make formal` (`abort_bound`, `abort_slice`) |
 | Cycles lost at interval boundaries, sixteen slices with one-pattern and two-pattern intervals while another partition is admitted | none when the entry has arrived and the load is long enough | 0 | 0 | `make test-top` (`dr09_boundaries`) |
 | Counted cost above the enforced budget | never | proved in the small build, never seen in simulation | never seen | `make formal` (`sched_budget`), `make test-sched`, `make test-top` (assertion every cycle) |
 | Change at an unselected partition's `scan_en`, `cg_en`, `clamp` or `reset_req` | never | proved, formal build | never seen | `make formal` (`part_isolation`), `make test-top` (checker every cycle) |
@@ -204,11 +204,14 @@ of its covers. The formal build has two partitions of 32 chains of 4 flops
 
 ### Mutants
 
-`dv/mutants/mutants.tsv` has 98 rows, 64 in control logic and 34 in data
-paths: Access 27, common blocks 11, Diag 5, fabric 10, packages 2,
-scheduler 13, slice 28 and top level 2.
-The lines were drawn per RTL file with `shuf` and a fixed random source,
-each fault taken from a fixed list of operators.
+`dv/mutants/mutants.tsv` has 101 rows, 67 in control logic and 34 in data
+paths: Access 28, common blocks 11, Diag 5, fabric and reach stages 12,
+packages 2, scheduler 13, slice 28 and top level 2.
+The lines of the first 98 rows were drawn per RTL file with `shuf` and a
+fixed random source, each fault taken from a fixed list of operators. M116
+to M118 were written by hand for the freeze path: the snapshot engine's
+window reads during the freeze, a reach stage's freeze reset value, and a
+stage dropped from the freeze path.
 `scripts/mutants.py draw --file rtl/x.sv --count N` adds N rows to a file or
 folder in the same way, skipping lines already in the table, and
 `dv/mutants/draws.tsv` records every line drawn and what became of it.
@@ -221,6 +224,8 @@ Rows in the top-level wiring, M84 and M111 run against a top-level test of
 the small build, and the others against the unit or slice test that kills
 them fastest. A row whose test column names an `eqy` configuration is proved
 equivalent with eqy, and M78's row runs an `sby` proof on the mutated copy.
+A row whose test column reads `formal <sby file> <task>` runs that proof
+task on the mutated copy and is killed only when the proof fails.
 
 `scripts/mutants.py run` runs each test once unmutated, then every row of
 that test on its own copy of the repository. The copies build without
