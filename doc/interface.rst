@@ -119,11 +119,16 @@ beat in the frozen cycles before the internal reset is the last one of that
 run. A fault report that has not been taken is kept through the reset and
 offered again after it (see `Fault reports`_).
 ``sm_test_req`` and ``sm_abort`` are not sampled while the internal warm
-reset is asserted, and a request or abort taken at edges 1 to 5 + ``S`` is
-cleared with the scheduler state before it takes effect. A request or abort
-that is high only at edges 1 to H' + 2 is therefore lost, and one that is
-high at edge H' + 3 is taken. For a pulse of 3 + ``S`` cycles or more, this
-is the fourth edge counting edge H as the first.
+reset is asserted. A request or abort taken at edges 1 to 5 + ``S`` acts as
+usual until the internal reset asserts, and is then cleared with the
+scheduler state. An end that it causes in the scheduler (a cancel, a budget
+refusal or an ABORTED end) therefore shows when its ``sm_done`` comes at
+edge 5 + ``S`` or earlier, as `Run ends across a warm reset`_ gives, and is
+dropped otherwise, and a run that it starts is dropped as that section
+gives. A request or abort that is high only at edges 1 to H' + 2 has no
+other effect, and one that is high at edge H' + 3 is taken. For a pulse of
+3 + ``S`` cycles or more, this is the fourth edge counting edge H as the
+first.
 
 After release, the partition sequencer of every out-of-service partition
 starts in recovery. Recovery never raises a request whose acknowledge is
