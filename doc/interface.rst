@@ -125,8 +125,9 @@ scheduler state. An end that it causes in the scheduler (a cancel, a budget
 refusal or an ABORTED end) therefore shows when its ``sm_done`` comes at
 edge 5 + ``S`` or earlier, as `Run ends across a warm reset`_ gives, and is
 dropped otherwise, and a run that it starts is dropped as that section
-gives. A request or abort that is high only at edges 1 to H' + 2 has no
-other effect, and one that is high at edge H' + 3 is taken. For a pulse of
+gives. A request that is high only at edges 1 to H' + 2 therefore never
+runs, an abort that is high only then has no effect after the reset, and a
+request or abort that is high at edge H' + 3 is taken. For a pulse of
 3 + ``S`` cycles or more, this is the fourth edge counting edge H as the
 first.
 
