@@ -175,9 +175,10 @@ class blh_sm_agent;
   // ---------------------------------------------------------------------------
 
   // Sample after rst_n falls that shows the first frozen cycle, and the
-  // smallest edge H' of the warm-reset sequence
-  localparam int unsigned WARM_FREEZE_SAMPLE = 3;
-  localparam int unsigned WARM_SHORT_EDGE = 4;
+  // smallest edge H' of the warm-reset sequence. Both follow the reach stages
+  // that the freeze passes.
+  localparam int unsigned WARM_FREEZE_SAMPLE = 3 + blh_pkg::FABRIC_STAGES;
+  localparam int unsigned WARM_SHORT_EDGE = 4 + blh_pkg::FABRIC_STAGES;
 
   function void attach(virtual blh_apb_if apb_vif, virtual blh_tap_if tap_vif,
                        virtual blh_part_if part_vif);
@@ -270,7 +271,7 @@ class blh_sm_agent;
     end
   endfunction
 
-  // Edge H', the larger of H and 4
+  // Edge H', the larger of H and 4 + S
   protected function longint unsigned warm_edge_high();
     longint unsigned high = warm_rise - warm_fall + 1;
     return (high > WARM_SHORT_EDGE) ? high : WARM_SHORT_EDGE;

@@ -232,7 +232,7 @@ task depth_warm_reset();
   wait_mid_shift(p, 12, reached);
   if (!reached) return;
 
-  // Assert rst_n alone for a few cycles
+  // Assert rst_n alone through the edge after which the internal reset asserts
   fork
     watch_exit(p);
   join_none
@@ -242,7 +242,7 @@ task depth_warm_reset();
   env.part_vif.cfg_stop[p] = 1'b1;
   void'(env.scoreboard.stop(p));
   env.part_vif.rst_n = 1'b0;
-  env.wait_cycles(6);
+  env.wait_cycles(WARM_RESET_EDGE);
   env.part_vif.rst_n = 1'b1;
   blh_top_log::info("warm reset in mid-shift at depth 3 released");
 

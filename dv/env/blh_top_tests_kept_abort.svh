@@ -19,13 +19,10 @@ localparam int KEPT_VARIANTS = 4;
 // rst_n falls this many cycles after quiesce_req, so the freeze meets the
 // run in its release wait
 localparam int KEPT_LEAD = 2;
-localparam int KEPT_FREEZE_SAMPLE = 3;
 localparam int KEPT_SWEEP_AFTER = 8;
 localparam int KEPT_END_LIMIT = 2000;
 localparam int KEPT_QUIET_CYCLES = 40;
 localparam int KEPT_LONG_PULSE = 12;
-localparam int KEPT_END_LENGTH =
-    int'(blh_pkg::FABRIC_ROUND_TRIP / 2 + blh_pkg::UNIT_PORT_STAGES + 2);
 
 blh_kept_end_model kept_model;
 longint kept_fall;
@@ -147,7 +144,7 @@ task kept_point(blh_top_run run, int unsigned variant, bit software, int width, 
   bit with_request = (variant == KEPT_FAIL_REQUEST || variant == KEPT_PASS_REQUEST);
   int unsigned own_result = run.model.outcome(run.expected_crc);
   int unsigned interval = (own_result == MODEL_FAIL) ? run.model.lowest_fail() : 0;
-  int edge_high = int'(once_edge_high(width));
+  int edge_high = warm_edge_high(width);
   int window_end;
   int request_at;
   int cleanup_at = 0;
@@ -167,7 +164,7 @@ task kept_point(blh_top_run run, int unsigned variant, bit software, int width, 
       abort_at
   );
 
-  kept_model = new(edge_high, KEPT_END_LENGTH, own_result, interval, held, MODEL_CRC);
+  kept_model = new(edge_high, WARM_END_LENGTH, REACH_STAGES, own_result, interval, held, MODEL_CRC);
   request_at = kept_model.first_taken_edge();
   window_end = kept_model.kept_edge() + KEPT_SWEEP_AFTER;
 
@@ -224,7 +221,7 @@ task kept_point(blh_top_run run, int unsigned variant, bit software, int width, 
       warm_release();
     end
     begin
-      env.wait_cycles(KEPT_FREEZE_SAMPLE);
+      env.wait_cycles(WARM_FREEZE_EDGE);
       if (env.part_vif.clamp[p] || env.part_vif.quiesce_req[p] || !env.part_vif.quiesce_ack[p]) begin
         blh_top_log::error({what, ": the run is not in its release wait at the freeze"});
       end
@@ -353,9 +350,8 @@ task reset_kept_end_abort();
   foreach (widths[w]) begin
     for (int unsigned variant = 0; variant < KEPT_VARIANTS; variant++) begin
       blh_top_run run = (variant == KEPT_FAIL || variant == KEPT_FAIL_REQUEST) ? runs[1] : runs[0];
-      int last = int'(once_edge_high(
-          widths[w]
-      )) + KEPT_END_LENGTH + blh_kept_end_model::LEAVE_AFTER_HIGH + KEPT_SWEEP_AFTER;
+      int last = warm_edge_high(widths[w]) + WARM_END_LENGTH +
+          blh_kept_end_model::leave_after_high(REACH_STAGES) + KEPT_SWEEP_AFTER;
       for (int unsigned route = 0; route < 2; route++) begin
         blh_top_log::info($sformatf(
                           "%s, rst_n of %0d cycles, %s at edges 1 to %0d",

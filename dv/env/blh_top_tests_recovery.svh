@@ -11,20 +11,22 @@ task dispatch_recovery(output bit handled);
   endcase
 endtask
 
-localparam int unsigned END_SWEEP_BEFORE = 20;
+// The sweep starts 12 cycles before the first reset that lets an end leave
+// the sequencer before the freeze, which reaches back into the run's exit
+localparam int unsigned END_SWEEP_BEFORE = WARM_END_LENGTH + WARM_FREEZE_EDGE + 12;
 localparam int unsigned END_SWEEP_AFTER = 3;
 localparam int unsigned END_TRACE_LIMIT = 40_000;
 localparam int unsigned END_TRACE_TAIL = 12;
 localparam int unsigned END_QUIET_CYCLES = 400;
 
 // Cycle after rst_n falls whose port values the guard freezes
-localparam int unsigned END_FREEZE_SEEN = 3;
+localparam int unsigned END_FREEZE_SEEN = WARM_FREEZE_EDGE;
 
 // RESULT code before any run has ended
 localparam int unsigned RESULT_NONE_CODE = 15;
 
-// Cycles from the thaw to the sm_done of a kept run end
-localparam int unsigned KEPT_DONE_AFTER_THAW = (PARTS > 4) ? 7 : 6;
+// Cycles from the first unfrozen cycle to the sm_done of a kept run end
+localparam int unsigned KEPT_DONE_AFTER_THAW = WARM_END_LENGTH + 1;
 
 // Runs that ended before the reset, after it and by recovery
 int unsigned ends_before;
@@ -169,8 +171,8 @@ task end_sweep_run(blh_top_run run, int unsigned expected, int unsigned interval
       ends_kept++;
       blh_top_log::info($sformatf(
                         "%s: kept end, sm_done %0d cycles after rst_n rose", what, done_after));
-      if (done_after < longint'(WARM_THAW_CYCLES - 1 + KEPT_DONE_AFTER_THAW) ||
-          done_after > longint'(WARM_THAW_CYCLES + KEPT_DONE_AFTER_THAW)) begin
+      if (done_after < longint'(warm_thaw_cycles() - 1 + KEPT_DONE_AFTER_THAW) ||
+          done_after > longint'(warm_thaw_cycles() + KEPT_DONE_AFTER_THAW)) begin
         blh_top_log::error($sformatf(
                            "%s: kept end came %0d cycles after rst_n rose", what, done_after));
       end
@@ -570,7 +572,7 @@ task dr16_recover_admit();
   recover_admit_round(p, 0, 1, 0, 0);
 
   // Held from the first cycle past the unfreeze and two round trips
-  recover_admit_round(p, 0, 8 + 2 * ROUND_TRIP, 1, 1);
+  recover_admit_round(p, 0, WARM_THAW_AFTER_HIGH + 2 * ROUND_TRIP, 1, 1);
 
   // One cycle after the internal reset has lifted, while the stages refill
   for (int unsigned offset = 4; offset <= 4 + ROUND_TRIP; offset += ROUND_TRIP / 2) begin

@@ -15,6 +15,36 @@ task dispatch_reset(output bit handled);
 endtask
 
 // ---------------------------------------------------------------------------
+// Warm-reset edges
+// ---------------------------------------------------------------------------
+
+// Edges of a warm reset, numbered from the first that samples rst_n low. The
+// freeze reaches the slices through the reach stages, so every step from the
+// freeze on moves with their count. A sample taken j cycles after rst_n
+// falls shows the cycle after edge j.
+localparam int REACH_STAGES = int'(blh_pkg::FABRIC_STAGES);
+localparam int WARM_FREEZE_EDGE = 3 + REACH_STAGES;
+localparam int WARM_RESET_EDGE = 5 + REACH_STAGES;
+
+// Smallest edge H', and the edge after H' past which the guard thaws
+localparam int WARM_SHORT_EDGE = 4 + REACH_STAGES;
+localparam int WARM_THAW_AFTER_HIGH = (REACH_STAGES <= 4) ? 8 : 4 + REACH_STAGES;
+
+// Cycles L from the cycle in which an end leaves the sequencer to its
+// sm_done, the last edge k of an end that the guard keeps, and the edge
+// after H' at which a kept end shows, L + 1 cycles after the first unfrozen
+// cycle
+localparam int WARM_END_LENGTH =
+    int'(blh_pkg::FABRIC_ROUND_TRIP / 2 + blh_pkg::UNIT_PORT_STAGES + 2);
+localparam int WARM_KEPT_LAST_EDGE = WARM_END_LENGTH + 4 + REACH_STAGES;
+localparam int WARM_KEPT_AFTER_HIGH = WARM_THAW_AFTER_HIGH + WARM_END_LENGTH + 2;
+
+// Edge H' of a pulse of width cycles, the larger of H = width + 1 and 4 + S
+function int warm_edge_high(int width);
+  return (width + 1 > WARM_SHORT_EDGE) ? width + 1 : WARM_SHORT_EDGE;
+endfunction
+
+// ---------------------------------------------------------------------------
 // Partition phases
 // ---------------------------------------------------------------------------
 
@@ -279,7 +309,7 @@ task watch_freeze();
   freeze_watch_done = 0;
 
   // Note when cg_en of the partitions placed out of service first reads 0
-  while (env.cycle() < warm_fall + 4) begin
+  while (env.cycle() < warm_fall + WARM_FREEZE_EDGE + 1) begin
     env.wait_cycles(1);
     if (cg_off_cycle == 0) begin
       bit all_off = 1;
@@ -327,7 +357,7 @@ task watch_freeze();
 
   forever begin
     now = env.cycle();
-    if (warm_rose && now > warm_rise + 5) break;
+    if (warm_rose && now >= warm_fall + warm_thaw_edge()) break;
     for (int unsigned p = 0; p < PARTS; p++) begin
       bit same = env.part_vif.scan_en[p] == frozen_scan_en[p] &&
           env.part_vif.tp_en[p] == frozen_tp_en[p] && env.part_vif.clamp[p] == frozen_clamp[p] &&
@@ -366,8 +396,10 @@ task watch_freeze();
       end
     end
 
-    // Nothing is offered while the internal warm reset is asserted
-    if (now >= warm_fall + 5 && (!warm_rose || now <= warm_rise + 1)) begin
+    // Nothing is offered while the internal warm reset is asserted, from
+    // edge 5 + S until the central units leave it after edge H' + 2
+    if (now >= warm_fall + WARM_RESET_EDGE &&
+        (!warm_rose || now <= warm_fall + warm_edge_high(int'(warm_rise - warm_fall)) + 1)) begin
       if (env.sm.vif.done != '0 || env.sm.vif.fault_valid || env.sm.vif.irq ||
           env.ate.vif.out_valid != '0 || env.ate.vif.in_ready != '0) begin
         freeze_error($sformatf(
@@ -384,7 +416,8 @@ task watch_freeze();
 
     // No APB transfer completes from the internal reset until the thaw. One
     // taken before the freeze may complete in the frozen cycles before it.
-    if (now >= warm_fall + 5 && env.apb.vif.PSEL && env.apb.vif.PENABLE && env.apb.vif.PREADY) begin
+    if (now >= warm_fall + WARM_RESET_EDGE && env.apb.vif.PSEL && env.apb.vif.PENABLE &&
+        env.apb.vif.PREADY) begin
       freeze_error($sformatf("PREADY high %0d cycles after rst_n fell", now - warm_fall));
     end
     if (env.apb.vif.PSEL && env.apb.vif.PENABLE) apb_held_cycles++;
@@ -438,7 +471,7 @@ task warm_release();
   blh_top_log::info($sformatf("rst_n released after %0d cycles", warm_rise - warm_fall));
   fork
     begin
-      env.wait_cycles(12);
+      env.wait_cycles(warm_thaw_cycles() + 3);
       warm_active = 0;
     end
   join_none
@@ -486,16 +519,19 @@ task pin_status_in_reset();
   blh_top_log::check("TAP update in warm reset: busy", status[3], 0);
 endtask
 
-// Cycles from rst_n rising to the thaw at the latest, and the abort bound
-// that restarts there
-localparam int unsigned WARM_THAW_CYCLES = 9;
+// Abort bound that restarts at the thaw
 localparam int unsigned RECOVERY_RESET_BOUND = 64;
 
-// Thaw of the last warm reset: a pulse shorter than three cycles runs the
-// sequence of a three-cycle one, so its thaw comes later after the rise
+// Edge after which the last warm reset thaws. A pulse shorter than 3 + S
+// cycles runs the sequence of one of that width, so its thaw comes later
+// after the rise.
+function automatic int warm_thaw_edge();
+  return warm_edge_high(int'(warm_rise - warm_fall)) + WARM_THAW_AFTER_HIGH;
+endfunction
+
+// Cycles from rst_n rising to the first unfrozen cycle of the last warm reset
 function automatic int unsigned warm_thaw_cycles();
-  longint unsigned width = warm_rise - warm_fall;
-  return (width >= 3) ? WARM_THAW_CYCLES : WARM_THAW_CYCLES + 3 - int'(width);
+  return int'(longint'(warm_fall) + warm_thaw_edge() - longint'(warm_rise));
 endfunction
 
 // Check the exit order at the ports from the warm reset until the recovery ends
@@ -536,7 +572,7 @@ task watch_recovery_exit(int unsigned p);
     end
 
     // No domain clock runs on scan state before the reset request
-    if (expect_scan_state[p] && !reset_seen && env.cycle() >= warm_fall + 4 &&
+    if (expect_scan_state[p] && !reset_seen && env.cycle() > warm_fall + WARM_FREEZE_EDGE &&
         env.part_vif.cg_en[p] != '0) begin
       blh_top_log::error($sformatf(
                          "partition %0d: cg_en %b before recovery raised reset_req",
@@ -740,7 +776,7 @@ task reset_warm();
   warm_assert();
 
   // TAP update while the internal reset is asserted: core in reset, no effect
-  env.wait_cycles(8);
+  env.wait_cycles(WARM_RESET_EDGE + 3);
   pin_update();
   pin_status_in_reset();
   pin_regacc_request(2'd2, blh_top_regs::HOLD_LIMIT, 32'h0BAD_F00D);
@@ -749,7 +785,7 @@ task reset_warm();
   // APB and TAP accesses in the first cycle after the reset ends
   warm_release();
   fork
-    apb_first_read(blh_top_regs::ID, 32'h424C_0100, "rst_n", 5, 12);
+    apb_first_read(blh_top_regs::ID, 32'h424C_0100, "rst_n", 5, WARM_THAW_AFTER_HIGH + 4);
     begin
       pin_update();
       pin_regacc_status(rdata, error, core_in_reset);
@@ -813,7 +849,8 @@ task reset_warm_faulted();
   warm_assert();
   env.wait_cycles(30);
   warm_release();
-  apb_first_read(blh_top_regs::FAULTED, 32'h1 << c, "rst_n with a faulted partition", 5, 12);
+  apb_first_read(blh_top_regs::FAULTED, 32'h1 << c, "rst_n with a faulted partition", 5,
+                 WARM_THAW_AFTER_HIGH + 4);
   wait (freeze_watch_done);
   check_recovery(a);
 
@@ -884,9 +921,9 @@ task reset_warm_short();
   warm_assert();
   env.wait_cycles(1);
   warm_release();
-  // The read's first access cycle ends at the third edge that samples rst_n
-  // low, before the guard freezes, so it returns the budget from before the
-  // reset with its normal waits
+  // The read's first access cycle ends at edge 3, before the guard freezes
+  // after edge 3 + S, so it returns the budget from before the reset with
+  // its normal waits
   fork
     apb_first_read(blh_top_regs::BUDGET, 32'd200, "a one-cycle rst_n", 2, 2);
     begin

@@ -10,10 +10,9 @@ task dispatch_reset_inputs(output bit handled);
   endcase
 endtask
 
-// Rising clk edges, from the first that samples rst_n high, that fall in the
-// internal warm reset, and the first edge after it
-localparam int unsigned SM_EDGES_IN_RESET = 3;
-localparam int unsigned SM_FIRST_LIVE_EDGE = 4;
+// Cycles rst_n is low. An input is lost at edges H to H' + 2 and taken from
+// edge H' + 3.
+localparam int SM_RESET_WIDTH = 8;
 
 bit sm_quiesce_watch_on;
 bit sm_quiesce_rose;
@@ -34,7 +33,7 @@ task sm_request_at_release(int unsigned p, int unsigned first_edge, int unsigned
   expect_faulted = '0;
   expect_scan_state = '0;
   warm_assert();
-  env.wait_cycles(8);
+  env.wait_cycles(SM_RESET_WIDTH);
 
   // Release at a falling edge, so the next rising edge is the first
   warm_release();
@@ -57,6 +56,11 @@ task reset_warm_sm_inputs();
   bit [31:0] pending;
   bit [31:0] running;
 
+  // Rising clk edges, from edge H, that fall in the internal warm reset, and
+  // the first edge after it
+  int unsigned edges_in_reset = warm_edge_high(SM_RESET_WIDTH) + 2 - SM_RESET_WIDTH;
+  int unsigned first_live_edge = edges_in_reset + 1;
+
   env.apb.strict_waits = 0;
   env.sm.ready_percent = 100;
   sm_quiesce_watch_on  = 1;
@@ -65,7 +69,7 @@ task reset_warm_sm_inputs();
   join_none
 
   // Request only at the edges inside the internal reset
-  for (int unsigned length = 1; length <= SM_EDGES_IN_RESET; length++) begin
+  for (int unsigned length = 1; length <= edges_in_reset; length++) begin
     blh_top_log::info($sformatf("sm_test_req high at the first %0d edges after rst_n rises", length
                       ));
     sm_request_at_release(p, 1, length);
@@ -83,16 +87,15 @@ task reset_warm_sm_inputs();
   end
 
   // Request at the first edge past the internal reset
-  blh_top_log::info($sformatf("sm_test_req high at edge %0d after rst_n rises", SM_FIRST_LIVE_EDGE
-                    ));
-  sm_request_at_release(p, SM_FIRST_LIVE_EDGE, 1);
+  blh_top_log::info($sformatf("sm_test_req high at edge %0d after rst_n rises", first_live_edge));
+  sm_request_at_release(p, first_live_edge, 1);
   env.apb.read(blh_top_regs::PENDING, pending);
   env.apb.read(blh_top_regs::RUNNING, running);
   if (!pending[p] && !running[p]) begin
     blh_top_log::error($sformatf(
                        "partition %0d: request at edge %0d after rst_n rose neither pending nor running",
                        p,
-                       SM_FIRST_LIVE_EDGE
+                       first_live_edge
                        ));
   end
 
@@ -120,23 +123,27 @@ endtask
 // ---------------------------------------------------------------------------
 
 // Edges of a warm reset, numbered from the first that samples rst_n low.
-// The guard freezes after edge 3 and the internal reset asserts after edge
-// 5. With H' the larger of H and 4, the inputs are taken again from edge
-// H' + 3, and the guard thaws after edge H' + 8.
-localparam int EDGES_FREEZE = 3;
-localparam int EDGES_RESET = 5;
+// The guard freezes after edge 3 + S and the internal reset asserts after
+// edge 5 + S. With H' the larger of H and 4 + S, the inputs are taken again
+// from edge H' + 3, and the guard thaws after edge H' + 8 (H' + 4 + S past
+// four stages).
+localparam int EDGES_FREEZE = WARM_FREEZE_EDGE;
+localparam int EDGES_RESET = WARM_RESET_EDGE;
 localparam int EDGES_FIRST_TAKEN = 3;
-localparam int EDGES_THAW = 8;
+localparam int EDGES_THAW = WARM_THAW_AFTER_HIGH;
 
 // A transfer that the freeze holds is taken in the first unfrozen cycle,
 // and PREADY follows two cycles later for a read and one for a write
 localparam int EDGES_HELD_READ_READY = EDGES_THAW + 2;
 localparam int EDGES_HELD_WRITE_READY = EDGES_THAW + 1;
 
-// Sweep from 3 edges before edge 1 or edge H to 6 edges after it
+// Sweep from 3 edges before edge 1 to the first edge after the internal
+// reset asserts, and from 3 edges before edge H to 6 after it. The long
+// pulse rises after the first sweep has ended.
 localparam int EDGES_BEFORE = 3;
 localparam int EDGES_AFTER = 6;
-localparam int EDGES_LONG_WIDTH = 10;
+localparam int EDGES_FALL_LAST = EDGES_RESET + 1;
+localparam int EDGES_LONG_WIDTH = EDGES_FALL_LAST + EDGES_BEFORE;
 localparam int EDGES_LEAD = 8;
 localparam int EDGES_LEAD_STEP = 3;
 localparam int EDGES_LEAD_STEPS = 4;
@@ -236,7 +243,7 @@ endtask
 // wait states. A write goes to RERUN_LIMIT, which the case reads back.
 task edges_first_access(int unsigned access, int width, longint fall);
   int high = width + 1;
-  int high_late = int'(once_edge_high(width));
+  int high_late = warm_edge_high(width);
   bit write = (access == ACCESS_WRITE_RISE || access == ACCESS_WRITE_THAW);
   bit at_thaw = (access == ACCESS_READ_THAW || access == ACCESS_WRITE_THAW);
   bit before_reset = 0;
@@ -248,8 +255,8 @@ task edges_first_access(int unsigned access, int width, longint fall);
   string kind = "read";
   string what;
 
-  // A transfer whose first access cycle ends at edge 3 or earlier is taken
-  // before the freeze, and any later one waits for the thaw
+  // A transfer whose first access cycle ends at edge 3 + S or earlier is
+  // taken before the freeze, and any later one waits for the thaw
   if (write) kind = "write";
   if (at_thaw) begin
     while (longint'(env.cycle()) < fall + high_late + EDGES_THAW) env.wait_cycles(1);
@@ -335,7 +342,7 @@ endtask
 // EXPECTED_CRC does not match the table, so the partition is never touched.
 task edges_request_case(string side, int edge_number, int width);
   int unsigned q = EDGES_REQUEST_PART;
-  int high_late = int'(once_edge_high(width));
+  int high_late = warm_edge_high(width);
   longint fall;
   int outcome;
   int unsigned ends;
@@ -533,7 +540,7 @@ task reset_warm_sm_edges();
   int unsigned p = EDGES_RUN_PART;
   int unsigned q = EDGES_REQUEST_PART;
   int high_long = EDGES_LONG_WIDTH + 1;
-  int high_short = 2;
+  int short_last = warm_edge_high(1) + EDGES_FIRST_TAKEN;
   int end_edge;
   blh_top_run request_run;
   blh_top_run run;
@@ -566,18 +573,18 @@ task reset_warm_sm_edges();
   fork
     sm_watch_quiesce(q);
   join_none
-  for (int e = 1 - EDGES_BEFORE; e <= 1 + EDGES_AFTER; e++) begin
+  for (int e = 1 - EDGES_BEFORE; e <= EDGES_FALL_LAST; e++) begin
     edges_request_case("fall", e, EDGES_LONG_WIDTH);
   end
   for (int e = high_long - EDGES_BEFORE; e <= high_long + EDGES_AFTER; e++) begin
     edges_request_case("rise", e, EDGES_LONG_WIDTH);
   end
-  for (int e = 1 - EDGES_BEFORE; e <= high_short + EDGES_AFTER; e++) begin
+  for (int e = 1 - EDGES_BEFORE; e <= short_last; e++) begin
     edges_request_case("one-cycle pulse", e, 1);
   end
 
-  // Requests whose CRC end falls at edge 5, the last before the internal
-  // reset, and at edge 6
+  // Requests whose CRC end falls at edge 5 + S, the last before the
+  // internal reset, and at the edge after it
   end_edge = EDGES_RESET - int'(edges_crc_delay);
   for (int e = end_edge; e <= end_edge + 1; e++)
     edges_request_case("end at the reset", e, EDGES_LONG_WIDTH);
@@ -595,7 +602,7 @@ task reset_warm_sm_edges();
   run = phase_run(p, 2, 12, 6);
   run.compute();
   env.program_table(run);
-  for (int e = 1 - EDGES_BEFORE; e <= 1 + EDGES_AFTER; e++) begin
+  for (int e = 1 - EDGES_BEFORE; e <= EDGES_FALL_LAST; e++) begin
     edges_abort_case("fall", e, EDGES_LONG_WIDTH, run);
   end
   for (int e = high_long - EDGES_BEFORE; e <= high_long + EDGES_AFTER; e++) begin

@@ -63,19 +63,6 @@ localparam int ONCE_LONG_PULSE = 12;
 localparam int ONCE_REFUSED_COST = ONCE_BUDGET_VALUE + 1;
 localparam int ONCE_CANCEL_LEAD = 8;
 
-// Edges of the warm reset, numbered from the first that samples rst_n low:
-// the guard freezes after edge 3 and the internal reset asserts after edge
-// 5. A sample taken j cycles after rst_n falls shows the cycle after edge j.
-localparam int ONCE_FREEZE_EDGE = 3;
-localparam int ONCE_RESET_EDGE = 5;
-localparam int ONCE_SHORT_EDGE = 4;
-
-// Cycles L from the cycle in which an end leaves the sequencer to its
-// sm_done, and the edge after the larger of H and 4 at which a kept end shows
-localparam int ONCE_END_LENGTH =
-    int'(blh_pkg::FABRIC_ROUND_TRIP / 2 + blh_pkg::UNIT_PORT_STAGES + 2);
-localparam int ONCE_KEPT_EDGE = ONCE_END_LENGTH + 10;
-
 // The sweep runs from a round trip before that cycle to a round trip plus
 // eight after it
 localparam int ONCE_ROUND_TRIP = int'(blh_pkg::CENTRAL_ROUND_TRIP);
@@ -536,11 +523,6 @@ task once_reference(int unsigned kind, output longint offsets[$]);
   once_quiet(what);
 endtask
 
-// Edge H' of a pulse of width cycles, the larger of H = width + 1 and 4
-function longint once_edge_high(int unsigned width);
-  return (width + 1 > ONCE_SHORT_EDGE) ? longint'(width + 1) : longint'(ONCE_SHORT_EDGE);
-endfunction
-
 // Edge that samples the input an end needs: the placed input, which is the
 // anchor, or the abort in the cycle of the failing run's sm_done
 function longint once_input_edge(int unsigned kind, longint fall_offset);
@@ -555,19 +537,19 @@ endfunction
 // Outcome that the specification gives for one end when rst_n falls
 // fall_offset cycles after the anchor. Edge k ends the cycle of the end's
 // sm_done without the reset. An input sampled from edge 1 on is lost, a
-// scheduler end after edge 5 is dropped, and the first frozen cycle decides
-// an end that had not left the sequencer.
+// scheduler end after edge 5 + S is dropped, and the first frozen cycle
+// decides an end that had not left the sequencer.
 function int unsigned once_expect_end(int unsigned kind, int unsigned index, longint fall_offset,
                                       output int unsigned result);
-  longint freeze = fall_offset + ONCE_FREEZE_EDGE;
+  longint freeze = fall_offset + WARM_FREEZE_EDGE;
   longint edge_k = once_end_offsets[index] - fall_offset + 1;
   int unsigned state = (freeze >= 0 && freeze < once_trace.size()) ? once_trace[freeze] : 0;
   result = once_end_results[index];
   if (once_needs_input(kind, index) && once_input_edge(kind, fall_offset) > 0)
     return OUTCOME_DROPPED;
-  if (edge_k <= ONCE_RESET_EDGE) return OUTCOME_BEFORE;
+  if (edge_k <= WARM_RESET_EDGE) return OUTCOME_BEFORE;
   if (once_end_scheduler[index]) return OUTCOME_DROPPED;
-  if (edge_k <= ONCE_END_LENGTH + 4) return OUTCOME_KEPT;
+  if (edge_k <= WARM_KEPT_LAST_EDGE) return OUTCOME_KEPT;
   case (state)
     ONCE_OUT_OF_SERVICE: begin
       result = MODEL_RECOVERED;
@@ -595,9 +577,9 @@ endtask
 task once_point(int unsigned kind, int offset, int unsigned width);
   int unsigned p = ONCE_PART;
   int unsigned count = once_end_results.size();
-  longint fall_offset = once_done_offset - ONCE_END_LENGTH + offset - ONCE_RESET_EDGE;
-  longint freeze = fall_offset + ONCE_FREEZE_EDGE;
-  longint edge_high = once_edge_high(width);
+  longint fall_offset = once_done_offset - WARM_END_LENGTH + offset - WARM_RESET_EDGE;
+  longint freeze = fall_offset + WARM_FREEZE_EDGE;
+  longint edge_high = warm_edge_high(width);
   longint anchor;
   longint fall;
   int unsigned outcomes[$];
@@ -741,7 +723,7 @@ task once_point(int unsigned kind, int offset, int unsigned width);
         blh_top_log::check({end_what, ": sm_result of the kept end"}, once_done_results[seen],
                            results[i]);
         blh_top_log::check({end_what, ": kept sm_done, cycles after rst_n fell"},
-                           once_done_cycles[seen] - fall, edge_high + ONCE_KEPT_EDGE - 1);
+                           once_done_cycles[seen] - fall, edge_high + WARM_KEPT_AFTER_HIGH - 1);
       end else begin
         blh_top_log::check({end_what, ": sm_result of the recovery"}, once_done_results[seen],
                            results[i]);
@@ -768,8 +750,9 @@ task once_point(int unsigned kind, int offset, int unsigned width);
 endtask
 
 // rst_n swept across the ends of each kind, one cycle and long. A placed
-// input is swept from edge 6 of the reset, the last at which every pulse
-// loses it, and a cancel behind a run until it too shows before the reset.
+// input is swept from edge 6 + S of the reset, the last at which every
+// pulse loses it, and a cancel behind a run until it too shows before the
+// reset.
 task reset_end_once(int unsigned kinds[$]);
   int unsigned cost;
   longint repeated[$];
@@ -805,7 +788,7 @@ task reset_end_once(int unsigned kinds[$]);
                       ));
 
     // Sweep the reset across the ends
-    first = once_placed(kind) ? int'(ONCE_END_LENGTH) - int'(once_done_offset) - 1 :
+    first = once_placed(kind) ? WARM_END_LENGTH - int'(once_done_offset) - 1 :
         -int'(ONCE_ROUND_TRIP);
     final_offset = int'(ONCE_SWEEP_AFTER) +
         int'(once_end_offsets[once_end_offsets.size()-1] - once_done_offset);
@@ -833,13 +816,13 @@ endtask
 // Short warm-reset pulses
 // ---------------------------------------------------------------------------
 
-// Pulse widths: one and two cycles, the three cycles up to the freeze, the
-// two more of the freeze lead up to the internal reset, and a long one
-localparam int PULSE_WIDTHS[5] = '{1, 2, 3, 3 + int'(blh_pkg::RESET_FREEZE_LEAD), 20};
+// Pulse widths: one and two cycles, the 3 + S cycles up to the freeze, the
+// two more up to the internal reset, and a long one
+localparam int PULSE_WIDTHS[5] = '{1, 2, WARM_FREEZE_EDGE, WARM_RESET_EDGE, 20};
 
-// The first unfrozen cycle follows edge H' + 8, and a read that the freeze
-// held has PREADY two cycles after the thaw takes it
-localparam int PULSE_THAW_AFTER_EDGE = 8;
+// A read that the freeze held has PREADY two cycles after the first
+// unfrozen cycle takes it
+localparam int PULSE_THAW_AFTER_EDGE = WARM_THAW_AFTER_HIGH;
 localparam int PULSE_HELD_READY = PULSE_THAW_AFTER_EDGE + 2;
 
 // A request counts from edge H' + 3, set after edge H' + 2
@@ -942,7 +925,7 @@ task reset_warm_pulses();
   env.tap.reset();
   for (int unsigned i = 0; i < $size(PULSE_WIDTHS); i++) begin
     int width = PULSE_WIDTHS[i];
-    longint edge_high = once_edge_high(width);
+    longint edge_high = warm_edge_high(width);
     longint fall;
     longint ready_at = -1;
     bit [31:0] rdata;
@@ -956,7 +939,7 @@ task reset_warm_pulses();
     fall = longint'(warm_fall);
     fork
       begin
-        env.wait_cycles(ONCE_FREEZE_EDGE + 1);
+        env.wait_cycles(WARM_FREEZE_EDGE + 1);
         env.apb.transfer(0, blh_top_regs::ID, 0, 0, rdata, error, 0, 1);
         ready_at = longint'(env.cycle()) - 1;
       end

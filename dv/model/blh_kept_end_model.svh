@@ -18,17 +18,15 @@ class blh_kept_end_model;
     REQUEST_ADMITTED
   } request_e;
 
-  // Edge after which the internal warm reset asserts, and the edges after
-  // edge H' at which the first input is taken and the kept end leaves the
-  // sequencer
-  localparam int RESET_EDGE = 5;
+  // Edge after H' at which the first input is taken
   localparam int TAKEN_AFTER_HIGH = 3;
-  localparam int LEAVE_AFTER_HIGH = 10;
   // Cycles from an input to the scheduler acting on it
   localparam int ACT_LATENCY = 2;
 
   int edge_high;
   int end_length;
+  // Reach stages S each way between the fabric and the slice
+  int stages;
   int unsigned kept_result;
   int unsigned kept_interval;
   // The kept end's report is not taken while the window is checked, which
@@ -52,10 +50,11 @@ class blh_kept_end_model;
   protected bit guarded_cleared;
   protected int guarded_cleared_edge;
 
-  function new(int edge_high, int end_length, int unsigned kept_result, int unsigned kept_interval,
-               bit report_held, int unsigned request_result);
+  function new(int edge_high, int end_length, int stages, int unsigned kept_result,
+               int unsigned kept_interval, bit report_held, int unsigned request_result);
     this.edge_high = edge_high;
     this.end_length = end_length;
+    this.stages = stages;
     this.kept_result = kept_result;
     this.kept_interval = kept_interval;
     this.report_held = report_held;
@@ -66,17 +65,29 @@ class blh_kept_end_model;
     guarded_cleared_edge = 0;
   endfunction
 
-  // Edges of the reset sequence
+  // Edges after H' at which the kept end leaves the sequencer: the guard
+  // thaws after edge H' + 8, or H' + 4 + S beyond four stages, and the end
+  // leaves in the cycle after the first unfrozen one
+  static function int leave_after_high(int stages);
+    return ((stages <= 4) ? 8 : 4 + stages) + 2;
+  endfunction
+
+  // Edges of the reset sequence. The internal warm reset asserts after edge
+  // 5 + S.
+  function int reset_edge();
+    return 5 + stages;
+  endfunction
+
   function int first_taken_edge();
     return edge_high + TAKEN_AFTER_HIGH;
   endfunction
 
   function int kept_edge();
-    return edge_high + end_length + LEAVE_AFTER_HIGH;
+    return leave_edge() + end_length;
   endfunction
 
   function int leave_edge();
-    return edge_high + LEAVE_AFTER_HIGH;
+    return edge_high + leave_after_high(stages);
   endfunction
 
   // An input high only at edges 1 to H' + 2 is lost
@@ -227,7 +238,7 @@ class blh_kept_end_model;
   // at. It is set from the internal reset until the kept end has been sent,
   // and once clear it stays clear.
   function string on_status(int at, bit guarded);
-    if (at <= RESET_EDGE) return "";
+    if (at <= reset_edge()) return "";
     if (!guarded && at <= leave_edge() + 1) begin
       return $sformatf("STATUS bit 4 clear at edge %0d, before the kept end was sent", at);
     end

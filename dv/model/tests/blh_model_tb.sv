@@ -895,82 +895,99 @@ module blh_model_tb;
     check(random_errors > 0, "stalled admission not detected");
   endtask
 
-  // Kept run end met by aborts, with the edges of a one-cycle pulse (H' 4)
-  // and L of 5: inputs taken from edge 7, the end leaves at edge 14 and
-  // shows at edge 19
+  // Kept run end met by aborts, with the edges of a one-cycle pulse at one
+  // reach stage (H' 5) and L of 6: inputs taken from edge 8, the end leaves
+  // at edge 15 and shows at edge 21
   task automatic test_kept_end();
     blh_kept_end_model model;
     $display("Kept run end and aborts");
-    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
-    check(model.first_taken_edge() == 7 && model.leave_edge() == 14 && model.kept_edge() == 19,
+    model = new(5, 6, 1, MODEL_PASS, 0, 0, MODEL_CRC);
+    check(model.first_taken_edge() == 8 && model.leave_edge() == 15 && model.kept_edge() == 21,
           "edges of the kept end");
-    model.abort(7);
+    model.abort(8);
     check(model.ends_due() == 1, "abort with nothing pending has no effect");
-    check(model.on_done(19, MODEL_PASS) == "", "kept end with the run's own result");
+    check(model.on_done(21, MODEL_PASS) == "", "kept end with the run's own result");
     check(model.finish() == "", "nothing more due after a passing kept end");
 
-    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
-    model.abort(7);
-    check(model.on_done(19, MODEL_ABORTED) != "", "kept end with ABORTED caught");
-    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
-    check(model.on_done(18, MODEL_PASS) != "", "kept end on the wrong edge caught");
-    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
+    model = new(5, 6, 1, MODEL_PASS, 0, 0, MODEL_CRC);
+    model.abort(8);
+    check(model.on_done(21, MODEL_ABORTED) != "", "kept end with ABORTED caught");
+    model = new(5, 6, 1, MODEL_PASS, 0, 0, MODEL_CRC);
+    check(model.on_done(20, MODEL_PASS) != "", "kept end on the wrong edge caught");
+    model = new(5, 6, 1, MODEL_PASS, 0, 0, MODEL_CRC);
     check(model.finish() != "", "missing kept end caught");
-    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
-    void'(model.on_done(19, MODEL_PASS));
-    check(model.on_done(24, MODEL_PASS) != "", "doubled end caught");
+    model = new(5, 6, 1, MODEL_PASS, 0, 0, MODEL_CRC);
+    void'(model.on_done(21, MODEL_PASS));
+    check(model.on_done(26, MODEL_PASS) != "", "doubled end caught");
 
-    model = new(4, 5, MODEL_FAIL, 1, 1, MODEL_CRC);
-    model.request(7);
-    model.abort(7);
+    model = new(5, 6, 1, MODEL_FAIL, 1, 1, MODEL_CRC);
+    model.request(8);
+    model.abort(8);
     check(model.ends_due() == 1, "abort in the request's cycle drops it");
-    check(model.on_done(19, MODEL_FAIL) == "", "failing kept end");
+    check(model.on_done(21, MODEL_FAIL) == "", "failing kept end");
     check(model.on_report(MODEL_FAIL, 0) != "", "report with the wrong interval caught");
 
-    model = new(4, 5, MODEL_FAIL, 1, 1, MODEL_CRC);
-    model.request(7);
-    model.abort(5);
+    model = new(5, 6, 1, MODEL_FAIL, 1, 1, MODEL_CRC);
+    model.request(8);
+    model.abort(7);
     check(model.request_pending(), "lost abort leaves the request pending behind the report");
-    model.abort(30);
+    model.abort(32);
     check(model.ends_due() == 2, "a later abort cancels the pending request");
-    check(model.on_done(19, MODEL_FAIL) == "", "failing kept end before the cancel");
-    check(model.on_done(31, MODEL_ABORTED) == "", "cancel after the kept end");
+    check(model.on_done(21, MODEL_FAIL) == "", "failing kept end before the cancel");
+    check(model.on_done(33, MODEL_ABORTED) == "", "cancel after the kept end");
     check(model.on_report(MODEL_FAIL, 1) == "", "kept end's report");
     check(model.finish() == "", "nothing more due after the cancel");
 
-    model = new(4, 5, MODEL_FAIL, 1, 1, MODEL_CRC);
-    model.request(7);
-    model.abort(8);
-    check(model.on_done(12, MODEL_ABORTED) == "", "cancel ahead of the kept end");
+    model = new(5, 6, 1, MODEL_FAIL, 1, 1, MODEL_CRC);
+    model.request(8);
+    model.abort(9);
+    check(model.on_done(13, MODEL_ABORTED) == "", "cancel ahead of the kept end");
     check(model.on_report(MODEL_ABORTED, 0) != "", "report for a cancel caught");
 
-    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
-    model.request(7);
-    model.abort(6);
-    check(model.on_done(19, MODEL_PASS) == "", "kept end ahead of the admitted request");
-    check(model.on_done(19 + 20, MODEL_CRC) == "", "admitted request ends after the kept end");
+    model = new(5, 6, 1, MODEL_PASS, 0, 0, MODEL_CRC);
+    model.request(8);
+    model.abort(7);
+    check(model.on_done(21, MODEL_PASS) == "", "kept end ahead of the admitted request");
+    check(model.on_done(21 + 20, MODEL_CRC) == "", "admitted request ends after the kept end");
     check(model.finish() != "", "missing report of the admitted request caught");
     check(model.on_report(MODEL_CRC, 0) == "" && model.finish() == "", "CRC report");
-    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
-    model.request(7);
-    check(model.on_done(17, MODEL_CRC) != "", "admission before the kept end caught");
+    model = new(5, 6, 1, MODEL_PASS, 0, 0, MODEL_CRC);
+    model.request(8);
+    check(model.on_done(19, MODEL_CRC) != "", "admission before the kept end caught");
 
-    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
-    model.request(7);
-    model.abort(12);
+    model = new(5, 6, 1, MODEL_PASS, 0, 0, MODEL_CRC);
+    model.request(8);
+    model.abort(13);
     check(model.ends_due() == 2 && model.request_state == blh_kept_end_model::REQUEST_CANCELLED,
           "abort acting before the end leaves cancels");
-    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
-    model.request(7);
-    model.abort(13);
+    model = new(5, 6, 1, MODEL_PASS, 0, 0, MODEL_CRC);
+    model.request(8);
+    model.abort(14);
     check(model.ends_due() == 2 && model.request_state == blh_kept_end_model::REQUEST_OPEN,
           "later abort may meet the admitted request");
 
-    model = new(4, 5, MODEL_PASS, 0, 0, MODEL_CRC);
-    check(model.on_status(4, 0) == "", "STATUS before the internal reset is free");
-    check(model.on_status(15, 0) != "", "bit 4 clear before the end was sent caught");
-    check(model.on_status(16, 0) == "", "bit 4 clear after the end was sent");
-    check(model.on_status(18, 1) != "", "bit 4 set again caught");
+    model = new(5, 6, 1, MODEL_PASS, 0, 0, MODEL_CRC);
+    check(model.on_status(6, 0) == "", "STATUS before the internal reset is free");
+    check(model.on_status(7, 0) != "", "bit 4 clear in the internal reset caught");
+    check(model.on_status(16, 0) != "", "bit 4 clear before the end was sent caught");
+    check(model.on_status(17, 0) == "", "bit 4 clear after the end was sent");
+    check(model.on_status(19, 1) != "", "bit 4 set again caught");
+
+    // Three reach stages, a one-cycle pulse (H' 7) and L of 8: the edges
+    // move with S, and the internal reset asserts after edge 8
+    model = new(7, 8, 3, MODEL_PASS, 0, 0, MODEL_CRC);
+    check(model.first_taken_edge() == 10 && model.leave_edge() == 17 && model.kept_edge() == 25,
+          "edges of the kept end at three reach stages");
+    check(model.on_status(8, 0) == "", "STATUS free up to edge 8 at three reach stages");
+    check(model.on_status(9, 0) != "", "bit 4 clear after edge 8 caught at three reach stages");
+    check(model.on_done(25, MODEL_PASS) == "" && model.finish() == "",
+          "kept end at three reach stages");
+
+    // Beyond four stages the thaw follows edge H' + 4 + S: six stages, a
+    // long pulse (H' 12) and L of 11
+    model = new(12, 11, 6, MODEL_PASS, 0, 0, MODEL_CRC);
+    check(model.first_taken_edge() == 15 && model.leave_edge() == 24 && model.kept_edge() == 35,
+          "edges of the kept end at six reach stages");
   endtask
 
   initial begin
