@@ -11,8 +11,8 @@ task dispatch_recovery(output bit handled);
   endcase
 endtask
 
-// The sweep starts 12 cycles before the first reset that lets an end leave
-// the sequencer before the freeze, which reaches back into the run's exit
+// The sweep starts 12 cycles before a reset whose freeze meets the end as it
+// leaves the sequencer, far enough back to find the run out of service
 localparam int unsigned END_SWEEP_BEFORE = WARM_END_LENGTH + WARM_FREEZE_EDGE + 12;
 localparam int unsigned END_SWEEP_AFTER = 3;
 localparam int unsigned END_TRACE_LIMIT = 40_000;
