@@ -350,8 +350,8 @@ task reset_kept_end_abort();
   foreach (widths[w]) begin
     for (int unsigned variant = 0; variant < KEPT_VARIANTS; variant++) begin
       blh_top_run run = (variant == KEPT_FAIL || variant == KEPT_FAIL_REQUEST) ? runs[1] : runs[0];
-      int last = warm_edge_high(widths[w]) + WARM_END_LENGTH +
-          blh_kept_end_model::leave_after_high(REACH_STAGES) + KEPT_SWEEP_AFTER;
+      int leave = warm_edge_high(widths[w]) + blh_kept_end_model::leave_after_high(REACH_STAGES);
+      int last = leave + WARM_END_LENGTH + KEPT_SWEEP_AFTER;
       for (int unsigned route = 0; route < 2; route++) begin
         blh_top_log::info($sformatf(
                           "%s, rst_n of %0d cycles, %s at edges 1 to %0d",

@@ -398,8 +398,8 @@ task watch_freeze();
 
     // Nothing is offered while the internal warm reset is asserted, from
     // edge 5 + S until the central units leave it after edge H' + 2
-    if (now >= warm_fall + WARM_RESET_EDGE &&
-        (!warm_rose || now <= warm_fall + warm_edge_high(int'(warm_rise - warm_fall)) + 1)) begin
+    if (now >= warm_fall + WARM_RESET_EDGE && (!warm_rose || now < warm_fall + warm_lift_edge()))
+    begin
       if (env.sm.vif.done != '0 || env.sm.vif.fault_valid || env.sm.vif.irq ||
           env.ate.vif.out_valid != '0 || env.ate.vif.in_ready != '0) begin
         freeze_error($sformatf(
@@ -522,9 +522,13 @@ endtask
 // Abort bound that restarts at the thaw
 localparam int unsigned RECOVERY_RESET_BOUND = 64;
 
-// Edge after which the last warm reset thaws. A pulse shorter than 3 + S
-// cycles runs the sequence of one of that width, so its thaw comes later
-// after the rise.
+// Edges after which the last warm reset lifts at the central units and
+// thaws. A pulse shorter than 3 + S cycles runs the sequence of one of that
+// width, so both come later after the rise.
+function automatic int warm_lift_edge();
+  return warm_edge_high(int'(warm_rise - warm_fall)) + 2;
+endfunction
+
 function automatic int warm_thaw_edge();
   return warm_edge_high(int'(warm_rise - warm_fall)) + WARM_THAW_AFTER_HIGH;
 endfunction

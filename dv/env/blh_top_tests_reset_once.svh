@@ -764,6 +764,7 @@ task reset_end_once(int unsigned kinds[$]);
   foreach (kinds[i]) begin
     int unsigned kind = kinds[i];
     int first;
+    int at_anchor;
     int final_offset;
     string ends = "";
     once_prepare(kind);
@@ -790,6 +791,14 @@ task reset_end_once(int unsigned kinds[$]);
     // Sweep the reset across the ends
     first = once_placed(kind) ? WARM_END_LENGTH - int'(once_done_offset) - 1 :
         -int'(ONCE_ROUND_TRIP);
+
+    // Let rst_n fall no earlier than the anchor, which the run's start
+    // waits for. At many reach stages the first point reaches back past it.
+    at_anchor = WARM_END_LENGTH + WARM_RESET_EDGE - int'(once_done_offset);
+    if (!once_placed(kind) && first < at_anchor) begin
+      first = at_anchor;
+      blh_top_log::info($sformatf("%s: sweep starts at the anchor", once_kind_name(kind)));
+    end
     final_offset = int'(ONCE_SWEEP_AFTER) +
         int'(once_end_offsets[once_end_offsets.size()-1] - once_done_offset);
     for (int unsigned pulse = 0; pulse < 2; pulse++) begin
