@@ -35,7 +35,11 @@ module blh_scheduler_chk
     input logic              [        PART_W-1:0]               diag_end_partition,
     input blh_slice_status_t [NUM_PARTITIONS-1:0]               slice_status,
     input logic              [NUM_PARTITIONS-1:0]               report_pending,
-    input logic              [NUM_PARTITIONS-1:0]               recover_go
+    input logic              [NUM_PARTITIONS-1:0]               recover_go,
+    input logic                                                 admit_advance,
+    input logic                                                 admit_pick_valid,
+    input logic                                                 hold_advance,
+    input logic                                                 hold_pick_valid
 );
 
   localparam int unsigned P = NUM_PARTITIONS;
@@ -244,6 +248,13 @@ module blh_scheduler_chk
     assert property (recover_go[p] |-> !slice_status[p].guarded);
   end
 
+  // Advance each selector only on a valid pick, which its mask enable assumes
+  admit_advance_on_valid_pick :
+  assert property (admit_advance |-> admit_pick_valid);
+
+  hold_advance_on_valid_pick :
+  assert property (hold_advance |-> hold_pick_valid);
+
   // Corners worth seeing
   decrease_seen :
   cover property (decrease_pending);
@@ -287,5 +298,9 @@ bind blh_scheduler blh_scheduler_chk scheduler_chk (
     .diag_end_partition(sched_diag_end.partition),
     .slice_status      (fabric_sched_status_q),
     .report_pending    (diag_sched_report_pending_q),
-    .recover_go        (recover_go)
+    .recover_go        (recover_go),
+    .admit_advance     (u_admit.u_admit_select.advance),
+    .admit_pick_valid  (u_admit.u_admit_select.pick_valid_q),
+    .hold_advance      (u_budget.u_hold_select.advance),
+    .hold_pick_valid   (u_budget.u_hold_select.pick_valid_q)
 );

@@ -112,9 +112,18 @@ module blh_sched_select #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       advance_q <= 1'b0;
-      above_pick_q <= '0;
     end else begin
       advance_q <= advance;
+    end
+  end
+
+  // Load the mask on a valid pick rather than on the late advance. Every
+  // advance comes with a valid pick, and the mask is read only in the cycle
+  // after an advance, so the pointer sees the same value.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      above_pick_q <= '0;
+    end else if (pick_valid_q) begin
       above_pick_q <= above_pick;
     end
   end
