@@ -248,7 +248,7 @@ module blh_scheduler_chk
     assert property (recover_go[p] |-> !slice_status[p].guarded);
   end
 
-  // Advance each selector only on a valid pick, which its mask enable assumes
+  // Advance each selector only on a valid pick
   admit_advance_on_valid_pick :
   assert property (admit_advance |-> admit_pick_valid);
 

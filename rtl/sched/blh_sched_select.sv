@@ -101,8 +101,8 @@ module blh_sched_select #(
   end
 
   // Move the pointer past the pick that was taken. The advance settles late
-  // in its cycle, so it and the mask above the pick go straight into flops,
-  // and the pointer takes them one cycle later through a bypass.
+  // in its cycle, so it drives only flops and their enables, and the pointer
+  // takes the advance and the mask one cycle later through a bypass.
   always_comb begin
     for (int unsigned index = 0; index < N; index++) begin
       above_pick[index] = (pick_q & ((N'(1) << index) - N'(1))) != '0;
@@ -117,13 +117,11 @@ module blh_sched_select #(
     end
   end
 
-  // Load the mask on a valid pick rather than on the late advance. Every
-  // advance comes with a valid pick, and the mask is read only in the cycle
-  // after an advance, so the pointer sees the same value.
+  // Load the mask above the pick only when the selector advances
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       above_pick_q <= '0;
-    end else if (pick_valid_q) begin
+    end else if (advance) begin
       above_pick_q <= above_pick;
     end
   end

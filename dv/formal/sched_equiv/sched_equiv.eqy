@@ -1,8 +1,8 @@
 # Scheduler against an earlier revision of its sources
 #
-# The selector loads its mask above the pick only on a valid pick, where the
+# The selector loads its mask above the pick only when it advances, where the
 # earlier one loaded it every cycle. The mask is read only in the cycle after
-# an advance, and every advance comes with a valid pick. The masks, the
+# an advance, so the pointer sees the same value. The masks, the
 # registered advances and the pointer bypass are left unmatched, and so is
 # each advance with the names it has on the way, so that the valid pick inside
 # the commit and hold decisions is no free cut in the selector's partitions.

@@ -3,8 +3,10 @@
 # Gold revision, the last one before the selector's mask enable
 SCHED_EQUIV_REV ?= d12dd547d3639325f837aea024b28f7b4e1f6cab
 SCHED_EQUIV_OUT ?= $(BUILD_DIR)/sched-equiv
-SCHED_EQUIV_SOURCES = rtl/blh_pkg.sv \
-	rtl/common/blh_pipe.sv \
+# Both sides read the gold revision's packages, so only the scheduler's own
+# sources differ
+SCHED_EQUIV_PACKAGES = rtl/blh_pkg.sv
+SCHED_EQUIV_SOURCES = rtl/common/blh_pipe.sv \
 	rtl/common/blh_rr_arb.sv \
 	rtl/sched/blh_sched_pkg.sv \
 	rtl/sched/blh_sched_select.sv \
@@ -21,7 +23,11 @@ sched-equiv-%:
 	@echo "=== sched-equiv $* build: gold from $(SCHED_EQUIV_REV), gate from the work tree"
 	@rm -rf $(SCHED_EQUIV_OUT)/$*
 	@mkdir -p $(SCHED_EQUIV_OUT)/$*/gold $(SCHED_EQUIV_OUT)/$*/gate
-	@for file in rtl/build/$*/blh_build_pkg.sv $(SCHED_EQUIV_SOURCES); do \
+	@for file in rtl/build/$*/blh_build_pkg.sv $(SCHED_EQUIV_PACKAGES); do \
+	  git show $(SCHED_EQUIV_REV):$$file > $(SCHED_EQUIV_OUT)/$*/gold/$$(basename $$file) || exit 1; \
+	  cp $(SCHED_EQUIV_OUT)/$*/gold/$$(basename $$file) $(SCHED_EQUIV_OUT)/$*/gate/ || exit 1; \
+	done
+	@for file in $(SCHED_EQUIV_SOURCES); do \
 	  git show $(SCHED_EQUIV_REV):$$file > $(SCHED_EQUIV_OUT)/$*/gold/$$(basename $$file) || exit 1; \
 	  cp $$file $(SCHED_EQUIV_OUT)/$*/gate/ || exit 1; \
 	done

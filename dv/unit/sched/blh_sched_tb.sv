@@ -5,7 +5,8 @@ module blh_sched_tb;
   import blh_pkg::*;
   import blh_sched_tb_pkg::*;
 
-  localparam int unsigned UP_STAGES = FABRIC_STAGES + 1;
+  localparam int unsigned DOWN_STAGES = FABRIC_PORT_STAGES + FABRIC_STAGES;
+  localparam int unsigned UP_STAGES = DOWN_STAGES + 1;
   localparam int unsigned P = NUM_PARTITIONS;
   // A full run takes about 75,000 cycles in both builds, so a run four times
   // as long has hung
@@ -17,7 +18,7 @@ module blh_sched_tb;
 
   blh_slice_ctrl_t [NUM_PARTITIONS-1:0] sched_ctrl;
   blh_slice_status_t [NUM_PARTITIONS-1:0] central_status;
-  blh_slice_ctrl_t [NUM_PARTITIONS-1:0] down_q[FABRIC_STAGES];
+  blh_slice_ctrl_t [NUM_PARTITIONS-1:0] down_q[DOWN_STAGES];
   blh_slice_status_t [NUM_PARTITIONS-1:0] up_q[UP_STAGES];
   blh_sched_status_t sched_status;
 
@@ -48,10 +49,10 @@ module blh_sched_tb;
     vif.status <= sched_status;
   end
 
-  // Model the fabric registers in both directions
+  // Model the fabric's port flops and the reach stages in both directions
   always_ff @(posedge clk) begin
     down_q[0] <= vif.rst_n ? sched_ctrl : '0;
-    for (int unsigned stage = 1; stage < FABRIC_STAGES; stage++) begin
+    for (int unsigned stage = 1; stage < DOWN_STAGES; stage++) begin
       down_q[stage] <= down_q[stage-1];
     end
     for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
@@ -65,7 +66,7 @@ module blh_sched_tb;
   assign central_status   = up_q[UP_STAGES-1];
   assign vif.sched_ctrl   = sched_ctrl;
   assign vif.sched_status = central_status;
-  assign vif.slice_ctrl   = down_q[FABRIC_STAGES-1];
+  assign vif.slice_ctrl   = down_q[DOWN_STAGES-1];
 
   // Show the scoreboard every input from another central unit as the
   // scheduler's logic sees it, behind the scheduler's port registers
@@ -127,7 +128,7 @@ module blh_sched_tb;
       cycle_limit = CYCLE_LIMIT;
     end
     void'($urandom(seed));
-    $display("scheduler unit test: %0d partitions, fabric stages %0d, seed %0d", NUM_PARTITIONS,
+    $display("scheduler unit test: %0d partitions, reach stages %0d, seed %0d", NUM_PARTITIONS,
              FABRIC_STAGES, seed);
     test = new(vif, mon);
     rerequest = new(test);

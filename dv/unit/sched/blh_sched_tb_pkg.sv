@@ -19,9 +19,9 @@ package blh_sched_tb_pkg;
 
   // After reset a slice shows a free status until its own reset has released
   // and the status has crossed the fabric. The testbench fabric adds
-  // FABRIC_STAGES + 2 cycles, so the first true status arrives a round trip
-  // plus two cycles after the central reset releases.
-  localparam int unsigned STATUS_LAG = FABRIC_STAGES + 2;
+  // FABRIC_PORT_STAGES + FABRIC_STAGES + 2 cycles, so the first true status
+  // arrives a round trip plus two cycles after the central reset releases.
+  localparam int unsigned STATUS_LAG = FABRIC_PORT_STAGES + FABRIC_STAGES + 2;
 
   // Cycles between the first status after reset and a kept run end
   localparam int unsigned KEPT_END_LEAD = 6;
