@@ -88,7 +88,10 @@ class sched_test;
     for (int unsigned p = 0; p < P; p++) begin
       vif.slice_status[p] <= '0;
     end
-    cycles(4);
+
+    // Hold the reset until the free status has filled the testbench fabric, so
+    // no status from before the reset is left in it
+    cycles((STATUS_LAG > 4) ? STATUS_LAG : 4);
     for (int unsigned p = 0; p < P; p++) begin
       slices[p].clear();
       if (recover_mask[p]) begin
