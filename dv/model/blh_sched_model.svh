@@ -926,6 +926,21 @@ class blh_sched_model;
       return;
     end
     reason = error;
+
+    // A blocking request refused on a budget of the last cycles has its end
+    // still queued behind other ends, so also try the world in which that
+    // refusal was decided. The world then owes the end within the window.
+    if (world.blocker >= 0 && depth < parts) begin
+      int unsigned q = world.blocker;
+      if (world.pending[q] && !world.running[q] && world.refusal_open(q)) begin
+        blh_sched_world refused = world.copy();
+        refused.pending[q] = 0;
+        refused.request_behind[q] = 0;
+        refused.refusal_owed[q] = 1;
+        resolve_blockers(resume, p, refused, depth + 1, accepted, reason);
+      end
+    end
+
     if (!strict_order || world.blocker < 0 || depth >= parts) return;
     stream = STREAMS + world.blocker;
     foreach (world.unseen[j]) if (world.unseen[j].stream == stream) count++;

@@ -132,6 +132,14 @@ class sched_scoreboard;
   int unsigned eligible_cycles[P];
   longint unsigned admit_cycle[P];
 
+  // Partitions passed over by a lower admission, each with the partition
+  // admitted. Ends leave one a cycle, so a refusal can show up to the window
+  // after the last cycle in which the cost was above the budget.
+  localparam int unsigned REFUSAL_WINDOW = P + 8;
+  bit refusal_awaited[P];
+  longint unsigned refusal_deadline[P];
+  int unsigned refusal_passed_by[P];
+
   // Fault reports not yet taken, from the run end that Diag counts to the
   // fall of its pending bit, as the scheduler sees them
   bit report_open[P];
@@ -328,6 +336,9 @@ class sched_scoreboard;
       last_abort[p] = 0;
       last_end[p] = 0;
       eligible_cycles[p] = 0;
+      refusal_awaited[p] = 0;
+      refusal_deadline[p] = 0;
+      refusal_passed_by[p] = 0;
       status_prev[p] = '0;
       over_history[p] = '0;
       budget_end_seen[p] = 0;
@@ -359,6 +370,15 @@ class sched_scoreboard;
   function void fail(string text);
     $display("ERROR: [%0d] %s", cycle, text);
     errors++;
+  endfunction
+
+  // Cycles since the cost of p last exceeded the budget, counted from the
+  // newest sample in the history
+  function int unsigned last_over_age(int unsigned p);
+    for (int unsigned age = 0; age < 64; age++) begin
+      if (over_history[p][age]) return age;
+    end
+    return 64;
   endfunction
 
   function int unsigned key_of(int unsigned p, int unsigned class_code,
@@ -469,11 +489,32 @@ class sched_scoreboard;
       if (BUDGET_W'(cfg_prev.cost[p]) > cfg_prev.budget) begin
         fail($sformatf("partition %0d admitted with cost above the budget", p));
       end
+      if (refusal_awaited[p]) begin
+        fail($sformatf(
+             "partition %0d admitted, not refused, after partition %0d went ahead of it",
+             p,
+             refusal_passed_by[p]
+             ));
+        refusal_awaited[p] = 0;
+      end
       for (int unsigned q = 0; q < P; q++) begin
         if ((q != p) && (eligible_cycles[q] >= DECISION_LATENCY) && !uncertain[q] && (key_of(
                 q, request_class[q], prio_history[0]
             ) > key)) begin
-          fail($sformatf("partition %0d admitted ahead of waiting partition %0d", p, q));
+          int unsigned over_age;
+          over_age = last_over_age(q);
+          // A refusal decided on a budget below the cost, a few cycles ago,
+          // can still wait behind other ends and shows after this admission
+          if (over_age < REFUSAL_WINDOW) begin
+            trace(q, $sformatf("passed over by partition %0d, refusal awaited", p));
+            if (!refusal_awaited[q]) begin
+              refusal_awaited[q]   = 1;
+              refusal_deadline[q]  = cycle + REFUSAL_WINDOW - over_age;
+              refusal_passed_by[q] = p;
+            end
+          end else begin
+            fail($sformatf("partition %0d admitted ahead of waiting partition %0d", p, q));
+          end
         end
       end
       trace(p, $sformatf("admitted, class %0d", request_class[p]));
@@ -602,6 +643,9 @@ class sched_scoreboard;
           fail($sformatf("partition %0d refused within the budget", p));
         end
         consume_request(p, cycle - 3 - end_streak, cycle - 3);
+        refusal_awaited[p] = 0;
+        // Requests left are pending only from after the refusal decision
+        eligible_cycles[p] = 0;
         // A refusal decided before the abort may wait behind other ends
         if ((cancel_deadline[p] != 0) && (last_abort[p] + 3 + end_streak >= cycle) &&
             !requested[p]) begin
@@ -680,6 +724,14 @@ class sched_scoreboard;
 
     // Deadlines
     for (int unsigned p = 0; p < P; p++) begin
+      if (refusal_awaited[p] && (cycle > refusal_deadline[p])) begin
+        fail($sformatf(
+             "partition %0d admitted ahead of waiting partition %0d, which was not refused",
+             refusal_passed_by[p],
+             p
+             ));
+        refusal_awaited[p] = 0;
+      end
       if (end_expected[p] && (cycle > end_deadline[p])) begin
         fail($sformatf("partition %0d: snapshot end not reported", p));
         end_expected[p] = 0;
