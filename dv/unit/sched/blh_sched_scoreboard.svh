@@ -646,9 +646,10 @@ class sched_scoreboard;
         refusal_awaited[p] = 0;
         // Requests left are pending only from after the refusal decision
         eligible_cycles[p] = 0;
-        // A refusal decided before the abort may wait behind other ends
+        // A refusal decided before the abort may wait behind other ends. A
+        // request taken after the abort is kept and does not owe the cancel.
         if ((cancel_deadline[p] != 0) && (last_abort[p] + 3 + end_streak >= cycle) &&
-            !requested[p]) begin
+            (!requested[p] || (request_cycles[p][0] > last_abort[p]))) begin
           cancel_deadline[p] = 0;
         end
       end else begin
