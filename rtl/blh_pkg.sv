@@ -45,9 +45,19 @@ package blh_pkg;
   localparam int unsigned SLICE_FREEZE_LEAD = 2;
   localparam int unsigned SLICE_FREEZE_TRAIL = 4;
   localparam int unsigned RESET_FREEZE_LEAD = SLICE_FREEZE_LEAD + FABRIC_STAGES;
-  localparam int unsigned RESET_FREEZE_TRAIL =
+  localparam int unsigned SLICE_RELEASE_TRAIL =
       (SLICE_FREEZE_TRAIL + RESET_SYNC_STAGES > FABRIC_STAGES + 2) ?
       SLICE_FREEZE_TRAIL + RESET_SYNC_STAGES - 1 - FABRIC_STAGES : 1;
+
+  // Hold the thaw until the first status that a slice sends after its reset has reached
+  // Access's input flop, because stage resets clear the faulted and out-of-service bits. That
+  // status arrives through the slice's synchronizer and one way up the fabric, while Access
+  // thaws one reach count and its own freeze flop after the controller, and a register read
+  // takes its data a cycle after the grant.
+  localparam int unsigned STATUS_RELEASE_TRAIL =
+      RESET_SYNC_STAGES + FABRIC_ONE_WAY + UNIT_PORT_STAGES - FABRIC_STAGES - 2;
+  localparam int unsigned RESET_FREEZE_TRAIL =
+      (SLICE_RELEASE_TRAIL > STATUS_RELEASE_TRAIL) ? SLICE_RELEASE_TRAIL : STATUS_RELEASE_TRAIL;
 
   // A run end from the partition sequencer to sm_done: the sequencer's done flop, the slice's
   // output flop and the fabric stages, Diag's input flop and its done flop
