@@ -79,18 +79,22 @@ and slice
 The internal reset of the central units lifts       H' + 2        H' + 2    H' + 2
 Each slice's own reset synchronizer releases the    H' + 4        H' + 4    H' + 4
 slice
-The guard thaws                                     H' + 8        H' + 8    H' + 8
+The guard thaws                                     H' + T        H' + 8    H' + 8
 =================================================== ============= ========= =========
 
-The guard thaws after edge H' + 8 for ``S`` up to 4, and after edge
-H' + 4 + ``S`` for a larger count. For a pulse of 3 + ``S`` cycles or more,
-H' is H, so the guard thaws at most 9 cycles after ``rst_n`` rises. A
-shorter pulse is never lost. It runs the whole sequence as if ``rst_n`` had
-been low at edges 1 to 3 + ``S``, so the internal reset asserts after
-``rst_n`` has risen, lasts one cycle at the central units, and the guard
-thaws after edge 12 + ``S``, which is 11 + ``S`` cycles after the rise for a
-one-cycle pulse and 10 + ``S`` for a two-cycle pulse. A pulse that no edge
-samples low may be missed, or taken as a one-cycle pulse.
+T is the larger of 8 and 6 + ``S``, so it is 8 up to two reach stages. The
+thaw waits at least 4 cycles after each slice's release, and until the
+first status that every slice sends after its reset has reached Access, so
+a register read taken in the first thawed cycle returns that status. For a
+pulse of 3 + ``S`` cycles or more, H' is H, so the guard thaws at most
+T + 1 cycles after ``rst_n`` rises (9 in both builds). A shorter pulse is
+never lost. It runs the whole sequence as if ``rst_n`` had been low at
+edges 1 to 3 + ``S``, so the internal reset asserts after ``rst_n`` has
+risen, lasts one cycle at the central units, and the guard thaws after edge
+4 + ``S`` + T, which is 3 + ``S`` + T cycles after the rise for a one-cycle
+pulse and 2 + ``S`` + T for a two-cycle pulse (edge 13, 12 cycles and 11
+cycles in the small build, edge 14, 13 and 12 in the large). A pulse that
+no edge samples low may be missed, or taken as a one-cycle pulse.
 
 A pulse that begins before the guard has thawed from an earlier one keeps it
 frozen. The internal reset is asserted in at least one cycle between the new
@@ -177,7 +181,7 @@ L, from the sequencer to ``sm_done``                      7 cycles   6 cycles
 From the slice's fabric port to ``sm_done`` (L - 2)       5 cycles   4 cycles
 Cycles t in which a leaving end is kept (L - 1)           6          5
 Last edge k of a kept end (L + 4 + S)                     13         11
-Edge at which a kept end shows (H' + L + 10, S up to 4)   H' + 17    H' + 16
+Edge at which a kept end shows (H' + T + L + 2)          H' + 17    H' + 16
 ========================================================= ========== ==========
 
 Let k be the edge, numbered as in `Warm reset`_, that ends the cycle in
@@ -192,7 +196,7 @@ an end from the sequencer meets the reset as follows:
   the end on its way, so the guard keeps it. After the thaw the slice sends
   it once with its result and failing-interval bitmap, and ``sm_done`` is
   high L + 1 cycles after the first cycle in which the guard is no longer
-  frozen, in the cycle that ends at edge H' + L + 10 for ``S`` up to 4. Its
+  frozen, in the cycle that ends at edge H' + T + L + 2. Its
   report follows as for any end.
 * k above L + 4 + ``S``: the end had not left the sequencer at the freeze,
   and the run's state at the freeze decides, as given below.
@@ -295,8 +299,11 @@ The guard freeze travels to each slice through the slice's reach stages
 beside its control, and every reach stage of the freeze resets to frozen on
 ``por_n``. The reset controller leads the internal reset by 2 + ``S``
 cycles, so every slice guard is frozen for at least 2 cycles before its
-slice's internal reset asserts, and thaws no sooner than 4 cycles after its
-slice's reset synchronizer releases. Access takes the freeze through the
+slice's internal reset asserts. It thaws no sooner than 4 cycles after its
+slice's reset synchronizer releases, and not before the first status of
+every slice after the reset has reached Access, because every reach stage
+and port flop clears the faulted and out-of-service bits of the status it
+holds. Access takes the freeze through the
 same number of stages, so the register file and every slice guard freeze
 and thaw in the same cycle, and the shadow window RAM port, which takes no
 access from the freeze on, has the same lead.
@@ -955,9 +962,9 @@ out-of-service partition before then, the bound restarts when the guard
 thaws. The run then ends through
 recovery with RECOVERED, and recovery raises ``reset_req`` within 64 cycles
 of the thaw unless ``reset_done`` is still high from before the reset.
-The thaw comes after edge H' + 8 of the warm reset, at most 9 cycles after
-``rst_n`` rises for a pulse of 3 + ``S`` cycles or more and 11 + ``S``
-cycles for a one-cycle pulse (see `Warm reset`_).
+The thaw comes after edge H' + T of the warm reset, at most T + 1 cycles
+after ``rst_n`` rises for a pulse of 3 + ``S`` cycles or more and
+3 + ``S`` + T cycles for a one-cycle pulse (see `Warm reset`_).
 
 An abort from ``sm_abort`` reaches the slice's clock controller in cycle
 ``S`` + 4 after the abort input, the 5th in the small build and the 6th in

@@ -28,7 +28,7 @@ localparam int WARM_RESET_EDGE = 5 + REACH_STAGES;
 
 // Smallest edge H', and the edge after H' past which the guard thaws
 localparam int WARM_SHORT_EDGE = 4 + REACH_STAGES;
-localparam int WARM_THAW_AFTER_HIGH = (REACH_STAGES <= 4) ? 8 : 4 + REACH_STAGES;
+localparam int WARM_THAW_AFTER_HIGH = (REACH_STAGES <= 2) ? 8 : 6 + REACH_STAGES;
 
 // Cycles L from the cycle in which an end leaves the sequencer to its
 // sm_done, the last edge k of an end that the guard keeps, and the edge

@@ -66,10 +66,10 @@ class blh_kept_end_model;
   endfunction
 
   // Edges after H' at which the kept end leaves the sequencer: the guard
-  // thaws after edge H' + 8, or H' + 4 + S beyond four stages, and the end
+  // thaws after edge H' + 8, or H' + 6 + S beyond two stages, and the end
   // leaves in the cycle after the first unfrozen one
   static function int leave_after_high(int stages);
-    return ((stages <= 4) ? 8 : 4 + stages) + 2;
+    return ((stages <= 2) ? 8 : 6 + stages) + 2;
   endfunction
 
   // Edges of the reset sequence. The internal warm reset asserts after edge

@@ -976,17 +976,17 @@ module blh_model_tb;
     // Three reach stages, a one-cycle pulse (H' 7) and L of 8: the edges
     // move with S, and the internal reset asserts after edge 8
     model = new(7, 8, 3, MODEL_PASS, 0, 0, MODEL_CRC);
-    check(model.first_taken_edge() == 10 && model.leave_edge() == 17 && model.kept_edge() == 25,
+    check(model.first_taken_edge() == 10 && model.leave_edge() == 18 && model.kept_edge() == 26,
           "edges of the kept end at three reach stages");
     check(model.on_status(8, 0) == "", "STATUS free up to edge 8 at three reach stages");
     check(model.on_status(9, 0) != "", "bit 4 clear after edge 8 caught at three reach stages");
-    check(model.on_done(25, MODEL_PASS) == "" && model.finish() == "",
+    check(model.on_done(26, MODEL_PASS) == "" && model.finish() == "",
           "kept end at three reach stages");
 
-    // Beyond four stages the thaw follows edge H' + 4 + S: six stages, a
+    // Beyond two stages the thaw follows edge H' + 6 + S: six stages, a
     // long pulse (H' 12) and L of 11
     model = new(12, 11, 6, MODEL_PASS, 0, 0, MODEL_CRC);
-    check(model.first_taken_edge() == 15 && model.leave_edge() == 24 && model.kept_edge() == 35,
+    check(model.first_taken_edge() == 15 && model.leave_edge() == 26 && model.kept_edge() == 37,
           "edges of the kept end at six reach stages");
   endtask
 
