@@ -30,7 +30,8 @@ module blh_reset_ctrl_tb;
 
   // Controller counts for a reach stage count. The freeze reaches the slice
   // flops through the reach stages and one boundary flop, and the release
-  // through the slice's synchronizer, and the trail is at least one cycle.
+  // through the slice's synchronizer. The trail is at least one cycle, and
+  // at least the status trail, which does not depend on the count.
   function automatic int unsigned lead_for(input int unsigned stages);
     return SLICE_FREEZE_LEAD + stages;
   endfunction
@@ -38,6 +39,7 @@ module blh_reset_ctrl_tb;
   function automatic int unsigned trail_for(input int unsigned stages);
     int trail;
     trail = int'(SLICE_FREEZE_TRAIL + RESET_SYNC_STAGES) - 1 - int'(stages);
+    if (trail < int'(STATUS_RELEASE_TRAIL)) trail = int'(STATUS_RELEASE_TRAIL);
     return (trail < 1) ? 1 : unsigned'(trail);
   endfunction
 
@@ -149,7 +151,8 @@ module blh_reset_ctrl_tb;
                  warm_resets[MAX_STAGES]);
       end
     end
-    #(20 * PERIOD);
+    // Let the longest lane run out its lead, reset and trail
+    #((20 + 4 * MAX_STAGES) * PERIOD);
 
     // Judge every lane
     finish = 1'b1;
