@@ -74,6 +74,8 @@ class blh_sm_agent;
   protected longint unsigned warm_rise;
   protected bit warm_rose;
   protected bit [PARTS-1:0] warm_keeps;
+  protected bit warm_nested;
+  protected int unsigned warm_taken[PARTS];
   protected bit rst_q = 1'b1;
   protected bit [PARTS-1:0] quiesce_q;
 
@@ -180,6 +182,10 @@ class blh_sm_agent;
   localparam int unsigned WARM_FREEZE_SAMPLE = 3 + blh_pkg::FABRIC_STAGES;
   localparam int unsigned WARM_SHORT_EDGE = 4 + blh_pkg::FABRIC_STAGES;
 
+  // Last sample after rst_n falls whose input the scheduler takes before the
+  // internal reset asserts after edge 5 + S
+  localparam int unsigned WARM_LAST_TAKEN_SAMPLE = 4 + blh_pkg::FABRIC_STAGES;
+
   function void attach(virtual blh_apb_if apb_vif, virtual blh_tap_if tap_vif,
                        virtual blh_part_if part_vif);
     this.apb_vif  = apb_vif;
@@ -232,6 +238,7 @@ class blh_sm_agent;
       tap_requests[p] = 0;
       owed[p].delete();
       request_waits[p] = 0;
+      warm_taken[p] = 0;
       quiesce_q[p] = part_vif.quiesce_req[p];
     end
     keyon_mask = 0;
@@ -246,6 +253,7 @@ class blh_sm_agent;
   protected function void count_warm(longint unsigned now);
     bit rst = part_vif.rst_n;
     if (!rst && rst_q) begin
+      warm_nested = warm_window;
       warm_window = 1;
       warm_fall   = now;
       warm_rose   = 0;
@@ -279,18 +287,21 @@ class blh_sm_agent;
 
   // Drop the pending requests and keep the runs that must end. A run whose
   // end the ports cannot place, and one end that may have been on its way
-  // from the sequencer, are allowed but not required.
+  // from the sequencer, are allowed but not required. A request taken in the
+  // reset's first edges leaves no end after it.
   protected function void count_after_warm();
     for (int unsigned p = 0; p < PARTS; p++) begin
       int unsigned open = (run_open[p] || run_maybe[p]) ? 1 : 0;
+      int earlier = int'(ends_allowed[p]) - int'(warm_taken[p]);
       run_kept[p] = run_open[p] && warm_keeps[p];
       if (run_open[p] && !warm_keeps[p]) begin
         run_open[p]  = 0;
         run_maybe[p] = 1;
       end
-      ends_allowed[p]   = open + ((ends_allowed[p] > open) ? 1 : 0) + tap_requests[p];
+      ends_allowed[p]   = open + ((earlier > int'(open)) ? 1 : 0) + tap_requests[p];
       ends_unbounded[p] = 0;
       request_waits[p]  = 0;
+      warm_taken[p]     = 0;
     end
     keyon_mask = 0;
     periodic_mask = 0;
@@ -472,10 +483,18 @@ class blh_sm_agent;
     end
   endfunction
 
+  // A request taken before the internal reset acts until the reset clears
+  // it, so it may end with a cancel or refusal before the reset. One taken
+  // in a pulse that began before an earlier sequence had ended is not
+  // counted, because that sequence's internal reset may still be asserted.
   protected function void count_request(int unsigned p, longint unsigned now, bit from_tap,
                                         bit must_end);
-    if (from_tap) tap_requests[p]++;
-    else if (warm_window) return;
+    if (from_tap) begin
+      tap_requests[p]++;
+    end else if (warm_window) begin
+      if (warm_nested || now > warm_fall + WARM_LAST_TAKEN_SAMPLE) return;
+      warm_taken[p]++;
+    end
     ends_allowed[p]++;
     if (must_end && !from_tap && !warm_window) begin
       request_waits[p] = 1;

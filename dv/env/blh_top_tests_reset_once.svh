@@ -536,16 +536,17 @@ endfunction
 
 // Outcome that the specification gives for one end when rst_n falls
 // fall_offset cycles after the anchor. Edge k ends the cycle of the end's
-// sm_done without the reset. An input sampled from edge 1 on is lost, a
-// scheduler end after edge 5 + S is dropped, and the first frozen cycle
-// decides an end that had not left the sequencer.
+// sm_done without the reset. An input sampled after edge 5 + S is lost, one
+// sampled up to it acts as usual until the internal reset, a scheduler end
+// after edge 5 + S is dropped, and the first frozen cycle decides an end that
+// had not left the sequencer.
 function int unsigned once_expect_end(int unsigned kind, int unsigned index, longint fall_offset,
                                       output int unsigned result);
   longint freeze = fall_offset + WARM_FREEZE_EDGE;
   longint edge_k = once_end_offsets[index] - fall_offset + 1;
   int unsigned state = (freeze >= 0 && freeze < once_trace.size()) ? once_trace[freeze] : 0;
   result = once_end_results[index];
-  if (once_needs_input(kind, index) && once_input_edge(kind, fall_offset) > 0)
+  if (once_needs_input(kind, index) && once_input_edge(kind, fall_offset) > WARM_RESET_EDGE)
     return OUTCOME_DROPPED;
   if (edge_k <= WARM_RESET_EDGE) return OUTCOME_BEFORE;
   if (once_end_scheduler[index]) return OUTCOME_DROPPED;

@@ -90,7 +90,11 @@ class blh_kept_end_model;
     return edge_high + leave_after_high(stages);
   endfunction
 
-  // An input high only at edges 1 to H' + 2 is lost
+  // An input high only at edges 1 to H' + 2 leaves nothing after the reset.
+  // One taken up to edge 5 + S meets the run's end frozen in the guard and is
+  // then cleared with the scheduler state, and the later ones are not sampled.
+  // A request must therefore come at edge H' + 3 or later, because the model
+  // does not time a cancel or refusal that shows before the internal reset.
   function bit taken(int at);
     return at >= first_taken_edge();
   endfunction
