@@ -34,7 +34,8 @@ TEST_TARGETS ?= \
 	test-fabric \
 	test-slice-units \
 	test-slice \
-	test-top
+	test-top \
+	test-top-stages
 
 # Test targets that fail today, each listed in the README's known issues
 KNOWN_FAILING ?=

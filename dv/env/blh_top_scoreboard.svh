@@ -20,9 +20,9 @@ class blh_top_scoreboard;
   bit ending[PARTS];
   longint unsigned aborted_at[PARTS];
   // Cycles after the abort input in which a shift pulse may still come: the
-  // abort takes one way through the fabric and the slice's boundary flop,
-  // and a 1:4 enable window open when it arrives completes three cycles later
-  int unsigned abort_latency = 2 + blh_pkg::FABRIC_ONE_WAY + 3;
+  // abort reaches the clock controller in cycle S + 4, and a 1:4 enable
+  // window open then completes three cycles later
+  int unsigned abort_latency = blh_pkg::FABRIC_STAGES + 4 + 3;
   blh_chain_bits_t unloads[PARTS][$];
 
   // Capture dump of partition 0
@@ -41,7 +41,11 @@ class blh_top_scoreboard;
   longint unsigned budget_now = 'hFFFF;
   longint unsigned budget_grace = 'hFFFF;
   longint unsigned budget_written;
-  int unsigned budget_settle = 96;
+  // Cycles after a BUDGET write in which the old value is still allowed: the
+  // write acts two cycles after it completes, its hold crosses a unit port and
+  // one way to the slice, and the run stops within a capture window and a
+  // shift period, which 90 cycles cover for every setting the tests draw
+  int unsigned budget_settle = 2 + blh_pkg::UNIT_PORT_STAGES + blh_pkg::FABRIC_ONE_WAY + 90;
   int unsigned budget_errors;
   longint unsigned peak_activity;
   longint unsigned last_activity;

@@ -27,8 +27,9 @@ class blh_top_tests;
     void'($value$plusargs("OUT=%s", out_dir));
     env.part_vif.sample_select = env.part_vif.sample_built && !$test$plusargs("PART0_GENERIC");
     blh_top_log::context_name  = name;
-    $display("top test %s, %s build: %0d partitions, %0d chains, %0d domains, %0d ATE groups",
-             name, BUILD_NAME, PARTS, CHAINS, DOMAINS, GROUPS);
+    $display(
+        "top test %s, %s build: %0d partitions, %0d chains, %0d domains, %0d ATE groups, %0d reach stages",
+        name, BUILD_NAME, PARTS, CHAINS, DOMAINS, GROUPS, blh_pkg::FABRIC_STAGES);
     fork
       begin
         env.power_on();
@@ -134,6 +135,33 @@ class blh_top_tests;
                                               bit before_request);
     return change + timeout + blh_pkg::FABRIC_ROUND_TRIP / 2 + blh_pkg::UNIT_PORT_STAGES + 2 -
         longint'(before_request);
+  endfunction
+
+  // Edge after which the guard freezes, counting edge 1 as the first that samples rst_n low
+  function int unsigned guard_freeze_edge();
+    return 3 + blh_pkg::FABRIC_STAGES;
+  endfunction
+
+  // Edge after which the guard thaws, for a pulse first sampled high at edge high_edge
+  function int unsigned guard_thaw_edge(int unsigned high_edge);
+    int unsigned stages = blh_pkg::FABRIC_STAGES;
+    int unsigned late_edge = (high_edge > 4 + stages) ? high_edge : 4 + stages;
+    return (stages <= 4) ? late_edge + 8 : late_edge + 4 + stages;
+  endfunction
+
+  // Wait states of an APB read set up in the cycle after a warm reset of low_cycles. Its first
+  // access cycle ends at edge low_cycles + 2, so it keeps its two waits when that is no later
+  // than the freeze. Otherwise it is held until the thaw, and the upper bound allows the thaw,
+  // two waits and two cycles more.
+  function void first_read_waits(int unsigned low_cycles, output int unsigned min_waits,
+                                 output int unsigned max_waits);
+    if (low_cycles + 2 <= guard_freeze_edge()) begin
+      min_waits = 2;
+      max_waits = 2;
+    end else begin
+      min_waits = 5;
+      max_waits = guard_thaw_edge(low_cycles + 1) + 3 - low_cycles;
+    end
   endfunction
 
   // Check that an expiry's sm_done came in the one cycle the rule gives

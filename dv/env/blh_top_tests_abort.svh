@@ -29,7 +29,6 @@ task abort_at_offset(blh_top_run run, int unsigned offset, int unsigned expected
   bit reset_seen = 0;
   longint abort_cycle = 0;
   longint done_cycle = -1;
-  int unsigned lead = ((PARTS > 4) ? 10 : 8) + blh_pkg::UNIT_PORT_STAGES;
   int unsigned want;
   int unsigned p = run.partition;
   env.arm(run, 0);
@@ -58,7 +57,7 @@ task abort_at_offset(blh_top_run run, int unsigned offset, int unsigned expected
       if (env.sm.vif.done[p]) done_cycle = longint'(env.cycle());
     end
     env.wait_done(p, 4, done, seen);
-    if (!reset_seen || done_cycle - abort_cycle >= longint'(lead)) want = MODEL_ABORTED;
+    if (!reset_seen || done_cycle - abort_cycle >= longint'(SM_ABORT_LEAD)) want = MODEL_ABORTED;
     blh_top_log::info($sformatf("abort %0d cycles after the request, %0d cycles before sm_done",
                                 offset, done_cycle - abort_cycle));
   end
@@ -259,10 +258,13 @@ task quiesce_timeouts();
   program_and_run(run);
 endtask
 
-// Cycles by which an abort must precede sm_done to give ABORTED, as the
-// interface specification gives them under Aborts. A CMD_ABORT write counts
-// from the cycle of its completion and has the same figure as sm_abort.
-localparam int unsigned SM_ABORT_LEAD = (PARTS > 4) ? 11 : 9;
+// Cycles by which an abort must precede sm_done to give ABORTED. The abort
+// reaches the slice in cycle S + 4, the slice fixes the result in the cycle
+// in which the end leaves the sequencer, and sm_done follows L cycles later.
+// A CMD_ABORT write counts from the cycle of its completion and has the same
+// figure as sm_abort.
+localparam int unsigned ABORT_TO_SLICE = blh_pkg::FABRIC_STAGES + 4;
+localparam int unsigned SM_ABORT_LEAD = ABORT_TO_SLICE + blh_pkg::RUN_END_LATENCY;
 localparam int unsigned CMD_ABORT_LEAD = SM_ABORT_LEAD;
 localparam int unsigned DEADLINE_LIMIT = 20_000;
 
@@ -649,7 +651,9 @@ task abort_exit_sweep();
   abort_at_exit(run, -1, last_fall);
   blh_top_log::info($sformatf("scan_en falls for the last time %0d cycles after quiesce_req",
                               last_fall));
-  for (int offset = int'(last_fall) - 8; offset <= int'(last_fall) + 6; offset++) begin
+  for (
+      int offset = int'(last_fall) - int'(ABORT_TO_SLICE) - 4; offset <= int'(last_fall) + 6; offset++
+  ) begin
     abort_at_exit(run, offset, unused);
   end
 endtask
@@ -663,9 +667,10 @@ task abort_reset_hold();
 endtask
 
 // Sweep the abort across the reset-done expiry, which the Timeouts rule
-// places in the cycle GAP_RESET_TIMEOUT - 1 after reset_req rises. The
-// timeout result is kept whether the abort comes before or after it, and a
-// recover afterwards ends with RECOVERED.
+// places in the cycle GAP_RESET_TIMEOUT - 1 after reset_req rises, from
+// before the abort can reach the slice ahead of it. The timeout result is
+// kept whether the abort comes before or after it, and a recover afterwards
+// ends with RECOVERED.
 task abort_reset_expiry();
   int unsigned p = GENERIC_PART;
   int expiry = int'(GAP_RESET_TIMEOUT) - 1;
@@ -674,7 +679,7 @@ task abort_reset_expiry();
   env.apb.write(blh_top_regs::IRQ_ENABLE, 32'h1F);
   env.apb.write(blh_top_regs::RESET_TIMEOUT, GAP_RESET_TIMEOUT);
   abort_near_reset_expiry(p, -1);
-  for (int offset = expiry - 9; offset <= expiry + 6; offset++) begin
+  for (int offset = expiry - int'(ABORT_TO_SLICE) - 5; offset <= expiry + 6; offset++) begin
     abort_near_reset_expiry(p, offset);
   end
   env.apb.write(blh_top_regs::RESET_TIMEOUT, 32'hFFFF);

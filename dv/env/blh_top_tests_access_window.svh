@@ -46,8 +46,10 @@ localparam int unsigned WINDOW_WRITE_BOUND = blh_apb_agent::HELD_WRITE_WAITS;
 localparam int WINDOW_SWEEP = FULL_SIZE ? 2 : 1;
 
 // Cycles after both resets are high in which a transfer counts as meeting
-// the reset, enough for the thaw
-localparam int unsigned WINDOW_RESET_QUIET = 16;
+// the reset: the latest thaw, that of a one-cycle pulse (11 + S cycles after
+// the rise up to four reach stages), and five cycles more
+localparam int unsigned WINDOW_RESET_QUIET =
+    ((blh_pkg::FABRIC_STAGES <= 4) ? 11 + blh_pkg::FABRIC_STAGES : 7 + 2 * blh_pkg::FABRIC_STAGES) + 5;
 
 int unsigned window_words[$];
 bit [31:0] window_expect[PARTS][128];
@@ -924,7 +926,10 @@ endtask
 // Warm reset during a read-modify-write and during a snapshot
 // ---------------------------------------------------------------------------
 
-localparam int unsigned WINDOW_WARM_LOW = 10;
+// Cycles of rst_n low, at least 6 + S, so that a write whose PREADY comes
+// while rst_n is still low was carried out before the reset
+localparam int unsigned WINDOW_WARM_LOW =
+    (6 + blh_pkg::FABRIC_STAGES > 10) ? 6 + blh_pkg::FABRIC_STAGES : 10;
 
 task access_window_warm_reset();
   int unsigned a = GENERIC_PART;
@@ -932,6 +937,9 @@ task access_window_warm_reset();
   int unsigned late = 0;
   int unsigned start;
   bit [3:0] strobe = 4'h6;
+  int last_before = int'(guard_freeze_edge()) - 2;
+  int unsigned min_waits;
+  int unsigned max_waits;
   blh_top_run run;
 
   program_globals(200);
@@ -942,8 +950,10 @@ task access_window_warm_reset();
   expect_faulted = '0;
   expect_scan_state = '0;
 
-  // Partial write of a chain mask word set up at offsets around rst_n
-  for (int offset = -WINDOW_SWEEP; offset <= 1 + 2 * WINDOW_SWEEP; offset++) begin
+  // Partial write of a chain mask word set up at offsets around rst_n, up to
+  // the last offset taken before the freeze and beyond it
+  first_read_waits(WINDOW_WARM_LOW, min_waits, max_waits);
+  for (int offset = -WINDOW_SWEEP; offset <= last_before + 2 * WINDOW_SWEEP; offset++) begin
     bit [31:0] data = $urandom;
     bit [31:0] rdata;
     bit error;
@@ -970,7 +980,8 @@ task access_window_warm_reset();
 
         // Read in the first cycle after the reset when the write has completed
         if (done_at != 0 && done_at < warm_rise) begin
-          apb_first_read(blh_top_regs::window(other, 'h04), 32'h11, {what, ", TIMING"}, 5, 12);
+          apb_first_read(blh_top_regs::window(other, 'h04), 32'h11, {what, ", TIMING"}, min_waits,
+                         max_waits);
         end
       end
     join
@@ -983,9 +994,10 @@ task access_window_warm_reset();
     if (carried_before) early++;
     else late++;
 
-    // Taken at the end of its first access cycle, so before the freeze
-    // exactly when that cycle ends at the third edge with rst_n low or earlier
-    blh_top_log::check({what, ": carried out before the reset"}, carried_before, offset <= 1);
+    // Taken at the end of its first access cycle, edge offset + 2, so before
+    // the freeze exactly when that is no later than the freeze edge
+    blh_top_log::check({what, ": carried out before the reset"}, carried_before,
+                       offset <= last_before);
     for (int unsigned p = 0; p < PARTS; p++) window_expect_reset(p);
     if (!carried_before) begin
       window_expect[a][WINDOW_CHAIN_MASK] = window_merge(0, data, strobe);
@@ -1034,8 +1046,8 @@ task access_window_warm_reset();
     warm_assert();
     env.wait_cycles(WINDOW_WARM_LOW);
     warm_release();
-    apb_first_read(blh_top_regs::window(a, WINDOW_CHAIN_MASK), 0, {what, ", CHAIN_MASK[0]"}, 5,
-                   12);
+    apb_first_read(blh_top_regs::window(a, WINDOW_CHAIN_MASK), 0, {what, ", CHAIN_MASK[0]"},
+                   min_waits, max_waits);
     wait (freeze_watch_done);
     env.wait_cycles(600);
     check_no_done(a, {"after ", what});

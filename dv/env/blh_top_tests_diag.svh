@@ -995,21 +995,21 @@ task dr09_boundaries();
   blh_top_run runs[PARTS];
   blh_top_run again;
   bit [PARTS-1:0] requests;
-  int unsigned fabric_stages = (PARTS > 4) ? 2 : 1;
   int unsigned dr09_intervals = (PARTS > 4) ? 10 : 16;
   int total_over = 0;
   env.part_vif.sample_select = 1'b0;
   env.apb.max_idle = 0;
   program_globals();
 
-  // Bound on a prefetch: fabric both ways, one read per slice in turn, one
-  // 16-entry snapshot ahead of it, and 3 cycles of table read
-  diag_prefetch_bound   = int'(2 * fabric_stages + PARTS + blh_pkg::MAX_INTERVALS + 3);
+  // Bound on a prefetch: the reach stages and the fabric's port flops both
+  // ways, one read per slice in turn, one 16-entry snapshot ahead of it, and
+  // 3 cycles of table read
+  diag_prefetch_bound = int'(blh_pkg::FABRIC_ROUND_TRIP - 2 + PARTS + blh_pkg::MAX_INTERVALS + 3);
   diag_check_boundaries = 1;
   blh_top_log::info($sformatf(
-                    "prefetch bound %0d cycles: %0d fabric stages each way, %0d slices, one %0d-entry snapshot, 3 cycles of table read",
+                    "prefetch bound %0d cycles: %0d cycles of fabric both ways, %0d slices, one %0d-entry snapshot, 3 cycles of table read",
                     diag_prefetch_bound,
-                    fabric_stages,
+                    blh_pkg::FABRIC_ROUND_TRIP - 2,
                     PARTS,
                     blh_pkg::MAX_INTERVALS
                     ));

@@ -443,6 +443,8 @@ task traffic_core_reset(bit por);
   bit any_clamped;
   bit [PARTS-1:0] recover = '0;
   int unsigned low_cycles = 1 + $urandom % 30;
+  int unsigned min_waits;
+  int unsigned max_waits;
   int unsigned por_errors = 0;
   string what = por ? "por_n in random traffic" : "rst_n in random traffic";
 
@@ -513,11 +515,11 @@ task traffic_core_reset(bit por);
     env.wait_cycles(low_cycles);
     warm_release();
 
-    // After a one-cycle pulse the read's first access cycle ends at the third
-    // edge, before the guard freezes, so it keeps its normal two waits
+    // A short pulse lets the read's first access cycle end before the guard
+    // freezes, so it keeps its normal two waits
+    first_read_waits(low_cycles, min_waits, max_waits);
     fork
-      apb_first_read(blh_top_regs::ID, 32'h424C_0100, what, low_cycles == 1 ? 2 : 5,
-                     low_cycles == 1 ? 2 : 12);
+      apb_first_read(blh_top_regs::ID, 32'h424C_0100, what, min_waits, max_waits);
       begin
         pin_update();
         pin_regacc_status(rdata, error, core_in_reset);

@@ -729,11 +729,12 @@ task request_meets();
     meet_cancel_burst(run, rival_run, 0, request_at);
   end
 
-  // The same close to the end of a short run
+  // The same close to the end of a short run, up to one cycle beyond the
+  // lead that lets the abort change the result
   run = generic_run(MEET_PART, 1, 4, 4, 4, 0);
   gap_program(run);
   meet_time_end(run);
-  for (int unsigned lead = 0; lead <= 10; lead++) begin
+  for (int unsigned lead = 0; lead <= SM_ABORT_LEAD + 1; lead++) begin
     for (int unsigned request_at = 1; request_at <= 3; request_at++) begin
       meet_abort_at_end(run, rival_run, 1, lead, request_at);
       meet_abort_at_end(run, rival_run, 0, lead, request_at);

@@ -2,6 +2,9 @@
 
 include dv/coverage/coverage.mk
 
+# Run recipes in bash, which the verdict loop needs when this file is used alone
+SHELL := /bin/bash
+
 TOP_TESTS_BIST := bist_e2e bist_wrong_golden bist_x_source dr01_top overhead sample_kyupy
 TOP_TESTS_CLOCK := cov_configs
 TOP_TESTS_DEPTH := depth_bist depth_overhead depth_abort depth_warm_reset depth_por sample_kyupy_depth2
@@ -33,6 +36,16 @@ top_base = $(or $(firstword $(foreach test,$(TOP_SEEDED),$(if $(filter $(test)_s
 top_seed = $(if $(filter-out $(1),$(call top_base,$(1))),$(patsubst $(call top_base,$(1))_s%,%,$(1)),$(TOP_SEED))
 TOP_BUILDS ?= small large
 TOP_SEED ?= 1
+
+# Reach stages of a test build. A build named <size>_s<N> (small_s3) compiles
+# with N stages, and setting FABRIC_STAGES gives every other build named in
+# TOP_BUILDS that count, in a folder of its own. These builds record no
+# coverage, because make coverage merges only the folders of the shipped builds.
+FABRIC_STAGES ?=
+top_builds = $(foreach build,$(TOP_BUILDS),$(if $(and $(FABRIC_STAGES),$(if $(findstring _s,$(build)),,1)),$(build)_s$(FABRIC_STAGES),$(build)))
+top_build_size = $(firstword $(subst _, ,$(1)))
+top_build_stages = $(patsubst s%,%,$(word 2,$(subst _, ,$(1))))
+top_coverage = $(if $(call top_build_stages,$(1)),,$(coverage_on))
 TOP_OUT ?= build/top
 TOP_JOBS ?= 2
 TOP_TIMEOUT ?= 1800
@@ -56,11 +69,12 @@ TOP_PARALLEL ?= 4
 TOP_KNOWN_FAILING ?=
 
 # Chain count and length of the sample core in each build
-top_chains = $(if $(filter large,$(1)),256,64)
-top_sample_length = $(if $(filter large,$(1)),2,8)
+top_chains = $(if $(filter large,$(call top_build_size,$(1))),256,64)
+top_sample_length = $(if $(filter large,$(call top_build_size,$(1))),2,8)
 
 # RTL sources and the sample core for partition 0
-top_rtl = -f rtl/blh_lbist_$(1).f
+top_rtl = $(addprefix -DBLH_FABRIC_STAGES=,$(call top_build_stages,$(1))) \
+	-f rtl/blh_lbist_$(call top_build_size,$(1)).f
 top_sample = -GSAMPLE_CORE=1 $(filter-out %_pkg.sv,$(wildcard dv/models/sample/*.sv))
 top_sample_pkg = dv/models/sample/blh_tb_sample_pkg.sv
 
@@ -72,19 +86,21 @@ TOP_LONG ?= random_traffic_s1 random_traffic_s2 random_traffic_s3 random_traffic
 top_ordered = $(foreach test,$(TOP_LONG),$(filter $(test),$(TOP_TEST))) $(filter-out $(TOP_LONG),$(TOP_TEST))
 
 # Runs of the large build first, because each run there takes longer
-TOP_RUNS := $(foreach test,$(top_ordered),$(foreach build,$(sort $(TOP_BUILDS)),top-$(test)-$(build)))
+TOP_RUNS := $(foreach test,$(top_ordered),$(foreach build,$(sort $(top_builds)),top-$(test)-$(build)))
 
-.PHONY: test-top $(addprefix top-sim-,$(TOP_BUILDS)) $(TOP_RUNS)
+.PHONY: test-top test-top-stages $(addprefix top-sim-,$(top_builds)) $(TOP_RUNS)
 
 # Build the testbench once per build
-$(addprefix top-sim-,$(TOP_BUILDS)): top-sim-%:
+$(addprefix top-sim-,$(top_builds)): top-sim-%:
 	@echo "=== top testbench: build $*"
 	@mkdir -p $(TOP_OUT)/$*
 	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	  --timescale 1ps/1ps --x-assign unique --x-initial unique -j $(TOP_JOBS) $(COVERAGE_TOP_FLAGS) $(SIM_FLAGS) \
+	  --timescale 1ps/1ps --x-assign unique --x-initial unique -j $(TOP_JOBS) \
+	  $(if $(call top_coverage,$*),$(COVERAGE_TOP_FLAGS)) $(SIM_FLAGS) \
 	  -MAKEFLAGS "OPT_FAST=$(TOP_OPT_FAST) OPT_SLOW=-O0 OPT_GLOBAL=$(TOP_OPT_GLOBAL)" \
 	  $(call top_rtl,$*) -f rtl/blh_chk.f $(call top_sample_pkg,$*) $(call top_sample,$*) \
-	  -f dv/tb/blh_tb_top.f $(COVERAGE_SOURCES) $(COVERAGE_TOP_SOURCES) --top-module blh_tb_top --Mdir $(TOP_OUT)/$*/obj -o sim \
+	  -f dv/tb/blh_tb_top.f $(if $(call top_coverage,$*),$(COVERAGE_SOURCES) $(COVERAGE_TOP_SOURCES)) \
+	  --top-module blh_tb_top --Mdir $(TOP_OUT)/$*/obj -o sim \
 	  > $(TOP_OUT)/$*/build.log 2>&1 \
 	  || { tail -n 30 $(TOP_OUT)/$*/build.log; exit 1; }
 
@@ -121,7 +137,7 @@ $(TOP_RUNS): top-%:
 	    +SAMPLE_EXPECTED=$(TOP_OUT)/$(TOP_BUILD)/sample_expected.cap \
 	    $(if $(filter random_traffic%,$(TOP_NAME)),+PART0_GENERIC) \
 	    +verilator+seed+$(call top_seed,$(TOP_NAME)) +verilator+rand+reset+2 +verilator+error+limit+$(TOP_ERROR_LIMIT) \
-	    $(call coverage_file,$(TOP_OUT)/$(TOP_BUILD)/$(TOP_NAME)/coverage.dat) \
+	    $(if $(call top_coverage,$(TOP_BUILD)),+verilator+coverage+file+$(TOP_OUT)/$(TOP_BUILD)/$(TOP_NAME)/coverage.dat) \
 	    > $$log 2>&1 || status=1; \
 	  grep -E '^(PASS|FAIL|OVERHEAD)|ERROR|%Error|openocd:' $$log | head -n 16; \
 	  grep -q '^PASS' $$log || status=1; \
@@ -141,17 +157,17 @@ $(TOP_RUNS): top-%:
 	echo "top $(TOP_NAME) ($(TOP_BUILD) build): $$(cat $$result)"
 
 # Each run waits only for the build and the expected captures it needs
-$(foreach build,$(TOP_BUILDS),$(eval $(filter %-$(build),$(TOP_RUNS)): top-sim-$(build)))
-$(foreach build,$(TOP_BUILDS),$(eval $(filter top-sample_kyupy%-$(build),$(TOP_RUNS)): \
+$(foreach build,$(top_builds),$(eval $(filter %-$(build),$(TOP_RUNS)): top-sim-$(build)))
+$(foreach build,$(top_builds),$(eval $(filter top-sample_kyupy%-$(build),$(TOP_RUNS)): \
 	$(TOP_OUT)/$(build)/sample_expected.cap))
 
 # Build both builds, run every test as soon as its build is done and sum the verdicts
 test-top:
-	@rm -f $(foreach build,$(TOP_BUILDS),$(TOP_OUT)/$(build)/*.result)
+	@rm -f $(foreach build,$(top_builds),$(TOP_OUT)/$(build)/*.result)
 	@$(MAKE) --no-print-directory -k -f $(firstword $(MAKEFILE_LIST)) -j $(TOP_PARALLEL) \
 	  --output-sync=target $(TOP_RUNS) || true; \
 	passed=0; failed=0; known=0; failures=""; known_failures=""; \
-	for build in $(TOP_BUILDS); do \
+	for build in $(top_builds); do \
 	  for test in $(TOP_TEST); do \
 	    if [[ -f $(TOP_OUT)/$$build/$$test.result ]] && grep -q PASS $(TOP_OUT)/$$build/$$test.result; then \
 	      passed=$$((passed + 1)); \
@@ -167,3 +183,13 @@ test-top:
 	echo "top tests: $$known known failing"; \
 	echo "top tests: $$passed passed, $$failed failed"; \
 	[[ $$failed -eq 0 ]]
+
+# Tests of the small build with three reach stages, one stage count above
+# both shipped builds, which test-top-stages runs on their own build
+TOP_STAGES_BUILD := small_s3
+TOP_STAGES_TESTS := bist_e2e ate_run depth_warm_reset reset_end_once budget_held \
+	dr16_recover_admit random_traffic_s1
+
+test-top-stages:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) test-top FABRIC_STAGES= \
+	  TOP_BUILDS=$(TOP_STAGES_BUILD) TOP_TEST="$(TOP_STAGES_TESTS)"
