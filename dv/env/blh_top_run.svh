@@ -134,7 +134,35 @@ class blh_top_run;
       for (int unsigned k = 0; k <= model.lowest_fail(); k++) loads += entries[k].patterns;
       value.record_load = TB_LOAD_W'(loads);
     end
+
+    // Free them from the first interval boundary that may come before its
+    // table entry has arrived, where the specification sets no timing
+    if (!cfg.ate_mode) begin
+      blh_timing_model window = new();
+      int unsigned loads = 0;
+      window.from_config(cfg);
+      for (int unsigned k = 0; k + 1 < cfg.intervals; k++) begin
+        int unsigned cycles = entries[k].patterns *
+            ((cfg.chain_length - 1) * cfg.divider + window.next_shift());
+        loads += entries[k].patterns;
+        if (cycles < prefetch_bound()) begin
+          if (value.record_load == '0 || loads < value.record_load) begin
+            value.record_load = TB_LOAD_W'(loads);
+          end
+          break;
+        end
+      end
+    end
     return value;
+  endfunction
+
+  // Cycles of an interval above which the next table entry is taken to have
+  // arrived at its boundary: the reach stages and the fabric's port flops
+  // both ways, one read per slice in turn, one 16-entry snapshot ahead of it,
+  // and 3 cycles of table read
+  static function int unsigned prefetch_bound();
+    return blh_pkg::FABRIC_ROUND_TRIP - 2 + blh_build_pkg::NUM_PARTITIONS +
+        blh_pkg::MAX_INTERVALS + 3;
   endfunction
 
   // Partition knobs that make the generic partition match the model

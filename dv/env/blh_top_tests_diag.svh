@@ -1001,10 +1001,8 @@ task dr09_boundaries();
   env.apb.max_idle = 0;
   program_globals();
 
-  // Bound on a prefetch: the reach stages and the fabric's port flops both
-  // ways, one read per slice in turn, one 16-entry snapshot ahead of it, and
-  // 3 cycles of table read
-  diag_prefetch_bound = int'(blh_pkg::FABRIC_ROUND_TRIP - 2 + PARTS + blh_pkg::MAX_INTERVALS + 3);
+  // Bound on a prefetch, as the invariant checker takes it
+  diag_prefetch_bound = int'(blh_top_run::prefetch_bound());
   diag_check_boundaries = 1;
   blh_top_log::info($sformatf(
                     "prefetch bound %0d cycles: %0d cycles of fabric both ways, %0d slices, one %0d-entry snapshot, 3 cycles of table read",
