@@ -151,17 +151,13 @@ class blh_top_tests;
 
   // Wait states of an APB read set up in the cycle after a warm reset of low_cycles. Its first
   // access cycle ends at edge low_cycles + 2, so it keeps its two waits when that is no later
-  // than the freeze. Otherwise it is held until the thaw, and the upper bound allows the thaw,
-  // two waits and two cycles more.
+  // than the freeze. Otherwise it is taken at the end of the first cycle after the thaw and has
+  // PREADY two cycles later.
   function void first_read_waits(int unsigned low_cycles, output int unsigned min_waits,
                                  output int unsigned max_waits);
-    if (low_cycles + 2 <= guard_freeze_edge()) begin
-      min_waits = 2;
-      max_waits = 2;
-    end else begin
-      min_waits = 5;
-      max_waits = guard_thaw_edge(low_cycles + 1) + 3 - low_cycles;
-    end
+    if (low_cycles + 2 <= guard_freeze_edge()) min_waits = 2;
+    else min_waits = guard_thaw_edge(low_cycles + 1) + 1 - low_cycles;
+    max_waits = min_waits;
   endfunction
 
   // Check that an expiry's sm_done came in the one cycle the rule gives
