@@ -101,8 +101,8 @@ module blh_sched_select #(
   end
 
   // Move the pointer past the pick that was taken. The advance settles late
-  // in its cycle, so it and the mask above the pick go straight into flops,
-  // and the pointer takes them one cycle later through a bypass.
+  // in its cycle, so it drives only flops and their enables, and the pointer
+  // takes the advance and the mask one cycle later through a bypass.
   always_comb begin
     for (int unsigned index = 0; index < N; index++) begin
       above_pick[index] = (pick_q & ((N'(1) << index) - N'(1))) != '0;
@@ -112,9 +112,16 @@ module blh_sched_select #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       advance_q <= 1'b0;
-      above_pick_q <= '0;
     end else begin
       advance_q <= advance;
+    end
+  end
+
+  // Load the mask above the pick only when the selector advances
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      above_pick_q <= '0;
+    end else if (advance) begin
       above_pick_q <= above_pick;
     end
   end
