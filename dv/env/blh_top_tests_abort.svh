@@ -652,7 +652,9 @@ task abort_exit_sweep();
   blh_top_log::info($sformatf("scan_en falls for the last time %0d cycles after quiesce_req",
                               last_fall));
   for (
-      int offset = int'(last_fall) - int'(ABORT_TO_SLICE) - 4; offset <= int'(last_fall) + 6; offset++
+      int offset = int'(last_fall) - int'(ABORT_TO_SLICE) - 4;
+      offset <= int'(last_fall) + 6;
+      offset++
   ) begin
     abort_at_exit(run, offset, unused);
   end

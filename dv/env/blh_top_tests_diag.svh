@@ -1002,7 +1002,7 @@ task dr09_boundaries();
   program_globals();
 
   // Bound on a prefetch, as the invariant checker takes it
-  diag_prefetch_bound = int'(blh_top_run::prefetch_bound());
+  diag_prefetch_bound   = int'(blh_top_run::prefetch_bound());
   diag_check_boundaries = 1;
   blh_top_log::info($sformatf(
                     "prefetch bound %0d cycles: %0d cycles of fabric both ways, %0d slices, one %0d-entry snapshot, 3 cycles of table read",

@@ -1003,7 +1003,8 @@ task random_traffic();
   // Let a hold settle over the longest capture window any draw can give, one
   // shift period, the deepest scan-enable pipeline, the hold's way from the
   // write to the slice and a margin
-  settle = 15 + 15 + 4 * 4 + 15 + 8 + 3 + 2 + blh_pkg::UNIT_PORT_STAGES + blh_pkg::FABRIC_ONE_WAY + 34;
+  settle = 15 + 15 + 4 * 4 + 15 + 8 + 3 + 2 + blh_pkg::UNIT_PORT_STAGES + blh_pkg::FABRIC_ONE_WAY +
+      34;
 
   // Global settings
   traffic_hold_limit = 3000 + $urandom % 9000;

@@ -385,7 +385,9 @@ task meet_snapshot(blh_top_run run, blh_top_run rival_run, int unsigned window, 
 
   // Mask both again once quiesce_req shows the admission, because the model
   // takes the admission there, a round trip and more after the scheduler did
-  for (int unsigned waited = 0; waited < 4000 && !env.part_vif.quiesce_req[MEET_PART]; waited++) begin
+  for (
+      int unsigned waited = 0; waited < 4000 && !env.part_vif.quiesce_req[MEET_PART]; waited++
+  ) begin
     env.wait_cycles(1);
   end
   meet_write_mask((PARTS'(1) << MEET_PART) | (PARTS'(1) << MEET_RIVAL));
