@@ -382,6 +382,14 @@ task meet_snapshot(blh_top_run run, blh_top_run rival_run, int unsigned window, 
       meet_note_request(MEET_PART, CLASS_SOFTWARE, 1);
     end
   join
+
+  // Mask both again once quiesce_req shows the admission, because the model
+  // takes the admission there, a round trip and more after the scheduler did
+  for (
+      int unsigned waited = 0; waited < 4000 && !env.part_vif.quiesce_req[MEET_PART]; waited++
+  ) begin
+    env.wait_cycles(1);
+  end
   meet_write_mask((PARTS'(1) << MEET_PART) | (PARTS'(1) << MEET_RIVAL));
 
   // Both requests came after the admission, so the partition runs twice
@@ -729,11 +737,12 @@ task request_meets();
     meet_cancel_burst(run, rival_run, 0, request_at);
   end
 
-  // The same close to the end of a short run
+  // The same close to the end of a short run, up to one cycle beyond the
+  // lead that lets the abort change the result
   run = generic_run(MEET_PART, 1, 4, 4, 4, 0);
   gap_program(run);
   meet_time_end(run);
-  for (int unsigned lead = 0; lead <= 10; lead++) begin
+  for (int unsigned lead = 0; lead <= SM_ABORT_LEAD + 1; lead++) begin
     for (int unsigned request_at = 1; request_at <= 3; request_at++) begin
       meet_abort_at_end(run, rival_run, 1, lead, request_at);
       meet_abort_at_end(run, rival_run, 0, lead, request_at);
