@@ -76,9 +76,9 @@ class blh_top_env;
     wait_cycles(3);
     part_vif.rst_n = 1'b1;
 
-    // Wait past the thaw, at most 9 cycles after the rise up to four reach
-    // stages and 5 + S beyond, so that the first access meets no freeze
-    wait_cycles(((blh_pkg::FABRIC_STAGES > 4) ? 5 + blh_pkg::FABRIC_STAGES : 9) + 3);
+    // Wait past the thaw, at most 9 cycles after the rise up to two reach
+    // stages and 7 + S beyond, so that the first access meets no freeze
+    wait_cycles(((blh_pkg::FABRIC_STAGES > 2) ? 7 + blh_pkg::FABRIC_STAGES : 9) + 3);
   endtask
 
   // Write every window register of a run's configuration

@@ -146,7 +146,7 @@ class blh_top_tests;
   function int unsigned guard_thaw_edge(int unsigned high_edge);
     int unsigned stages = blh_pkg::FABRIC_STAGES;
     int unsigned late_edge = (high_edge > 4 + stages) ? high_edge : 4 + stages;
-    return (stages <= 4) ? late_edge + 8 : late_edge + 4 + stages;
+    return (stages <= 2) ? late_edge + 8 : late_edge + 6 + stages;
   endfunction
 
   // Wait states of an APB read set up in the cycle after a warm reset of low_cycles. Its first

@@ -47,9 +47,9 @@ localparam int WINDOW_SWEEP = FULL_SIZE ? 2 : 1;
 
 // Cycles after both resets are high in which a transfer counts as meeting
 // the reset: the latest thaw, that of a one-cycle pulse (11 + S cycles after
-// the rise up to four reach stages), and five cycles more
-localparam int unsigned WINDOW_RESET_QUIET = 5 + ((blh_pkg::FABRIC_STAGES <= 4) ?
-    11 + blh_pkg::FABRIC_STAGES : 7 + 2 * blh_pkg::FABRIC_STAGES);
+// the rise up to two reach stages, 9 + 2S beyond), and five cycles more
+localparam int unsigned WINDOW_RESET_QUIET = 5 + ((blh_pkg::FABRIC_STAGES <= 2) ?
+    11 + blh_pkg::FABRIC_STAGES : 9 + 2 * blh_pkg::FABRIC_STAGES);
 
 int unsigned window_words[$];
 bit [31:0] window_expect[PARTS][128];

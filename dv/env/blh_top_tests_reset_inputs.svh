@@ -125,8 +125,8 @@ endtask
 // Edges of a warm reset, numbered from the first that samples rst_n low.
 // The guard freezes after edge 3 + S and the internal reset asserts after
 // edge 5 + S. With H' the larger of H and 4 + S, the inputs are taken again
-// from edge H' + 3, and the guard thaws after edge H' + 8 (H' + 4 + S past
-// four stages).
+// from edge H' + 3, and the guard thaws after edge H' + 8 (H' + 6 + S past
+// two stages).
 localparam int EDGES_FREEZE = WARM_FREEZE_EDGE;
 localparam int EDGES_RESET = WARM_RESET_EDGE;
 localparam int EDGES_FIRST_TAKEN = 3;

@@ -674,7 +674,16 @@ task once_point(int unsigned kind, int offset, int unsigned width);
   expect_faulted[p] = out_of_service && faulted;
   warm_assert(1);
   fall = longint'(warm_fall);
-  if (kind == ONCE_RESET) once_handshakes(ONCE_RECOVER, 0);
+  // Let reset_done return only once the guard has frozen, so the sequencer
+  // never sees it before the freeze and the reference run's timeout holds
+  if (kind == ONCE_RESET) begin
+    fork
+      begin
+        env.wait_cycles(WARM_FREEZE_EDGE);
+        once_handshakes(ONCE_RECOVER, 0);
+      end
+    join_none
+  end
   env.wait_cycles(width);
   warm_release();
   wait (freeze_watch_done);
