@@ -146,7 +146,7 @@ so the Verilator runtime compiles once per flag set.
 |---|---|
 | `lint` | Verilator `-Wall` and slang on each build, with the checkers. Waivers and their reasons are in `rtl/lint_waivers.vlt` |
 | `elab` | Yosys reads each build and rejects latches, combinational loops, undriven and multiply driven nets |
-| `test` | The unit tests, the slice-level tests, the top-level tests on both builds, the galois and kyupy flows and the fault-coverage measurement |
+| `test` | The unit tests, the slice-level tests, the top-level tests on both builds, the top-level group at three reach stages (`test-top-stages`), the galois and kyupy flows and the fault-coverage measurement |
 | `formal` | The SymbiYosys proofs of `dv/formal/*/*.sby`, four tasks at a time (`doc/formal.rst`) |
 | `mutants` | The one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of the repository and run against its test, or proved equivalent where its test column names an `eqy` configuration or an `sby` task. `make mutants` first checks that every row still finds its line, and runs one row per core |
 | `coverage` | Merges the coverage data that `make test` wrote and checks it per RTL unit (`doc/coverage.rst`) |
@@ -155,6 +155,16 @@ so the Verilator runtime compiles once per flag set.
 
 A single test target runs alone, for example `make test-top TOP_TEST=bist_e2e
 TOP_BUILDS=small` or `make -f dv/slice/slice.mk test-slice SLICE_TEST=ate_run`.
+A top-level build named `<build>_s<N>` (for example `TOP_BUILDS=small_s3`)
+compiles with N reach stages, and `FABRIC_STAGES=N` does the same for every
+build in `TOP_BUILDS`, for `make lint` and `make elab`, and for the slice
+tests, each in a build folder of its own. These builds record no coverage.
+`make test-top-stages` runs `bist_e2e`, `ate_run`, `depth_warm_reset`,
+`reset_end_once`, `budget_held`, `dr16_recover_admit` and
+`random_traffic_s1` in the small build at three reach stages.
+`make sched-equiv-large` and `make sched-equiv-small` prove with eqy that
+the scheduler is cycle-equivalent to its sources before the selector's mask
+enable (run by hand, 632 s and 297 s here).
 `make test` runs the scheduler unit test on seeds 1 and 2 in each build, and
 `make test-sched-large SCHED_SEED=5` runs one other seed.
 The rows of `dv/mutants/mutants.tsv` are deliberate test bugs. They are
