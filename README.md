@@ -569,9 +569,9 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
   reset, because the guard forces `cg_en` off inside an open window there.
 - In the small build a window row of the shadow window RAM has 16 words, not
   32, so its flop array is 2,048 bits. The small build implements only 10
-  words of a window, and both builds behave the same at the ports. The
-  valid bits keep a column for every word of a row, 19 of 32 used in the
-  large build and 10 of 16 in the small, so about 300 flops could go.
+  words of a window, so 768 of those bits always hold 0, and both builds
+  behave the same at the ports. The valid bits are kept only for the
+  implemented words (19 large, 10 small).
 - A snapshot waits to start while a window or table access of either master
   is waiting, so it can start a few cycles later than before the window RAM.
   The access waits for at most one snapshot.
@@ -598,7 +598,7 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
   `reset_warm_pulses` and the slice sweep `reset_end_sweep`.
   `reset_end_once_cancels` sweeps the scheduler's cancels and budget
   refusals and both ACK_STUCK ends. It places its requests and aborts no
-  later than edge 6 of a warm reset, so a request or abort taken just after
+  later than edge 6 + `FABRIC_STAGES` of a warm reset, so a request or abort taken just after
   a short pulse is met only by `reset_warm_pulses` and
   `reset_warm_sm_edges`, and its cancels come from `sm_abort` only.
 - The scheduler model merges states whose refusal or cancel windows differ
@@ -609,7 +609,7 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
   `scripts/coverage_report.py` (318 lines) are still longer than a short
   script that calls the tools.
 - In `dr09_boundaries`, a partition whose intervals are too short to hide a
-  table prefetch (7 and 9 cycles) loses up to 22 cycles (small) and 17
+  table prefetch (7 and 9 cycles) loses up to 24 cycles (small) and 26
   (large) at a boundary while sixteen slices prefetch together. The
   specification sets no limit for loads that short, so the figure is printed
   and not checked.
@@ -626,10 +626,27 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
   model's domain loops, also kept the RTL's loops rolled in the same build,
   which put the package's functions under line coverage, so it is not used.
   The model's unrolled loops make most of the top level's generated C++.
-- The scheduler's selector loads its above-the-pick mask in every cycle
-  rather than only when it advances. The result is the same (the scheduler
-  is proved cycle-equivalent to its version before the change with eqy),
-  but the flops toggle needlessly.
+- The specification gives no arrival time for a slice's table prefetch, so
+  the top-level tests check a run's exact load timing only up to the first
+  interval boundary that follows an interval shorter than the prefetch bound
+  that `dr09_boundaries` uses (27 cycles small, 41 large), and after it
+  only that no load starts early. `dr01_top` and `fault_intervals`, whose
+  13-cycle intervals lose 1 to 2 cycles at each boundary since the reach
+  stages, and many short-table runs of the large build are checked that
+  way.
+- No checker asserts that every slice's first status after a warm reset
+  reaches Access before the thaw. `reset_warm_faulted` at three reach
+  stages and the reset controller's unit test are what show it.
+- In `reset_warm_sm_inputs`, a request taken before the internal reset is
+  always expected to end without `sm_done`, which holds because its CRC end
+  comes later than edge 5 + `FABRIC_STAGES`. The test does not compare that
+  end's cycle with the reset edge as the specification's rule would.
+- No layout, synthesis or gate-level run of a netlist has been made from
+  the RTL with the reach stages. `make gls-rtl-small` passes on it
+  (`bist_e2e`, `reset_warm_short`), and the large scheduler was synthesized
+  and timed alone after its mask change (`make
+  timing-central-large-scheduler`: worst setup +633.1 ps at WC, hold
+  +6.1 ps with ideal clocks).
 - The specification says that bit 4 of `STATUS` reads 1 until a kept run
   end has been sent, but gives no cycle by which it reads 0 afterwards.
   `reset_kept_end_abort` checks 1 up to edge H' + 11, that the bit never
