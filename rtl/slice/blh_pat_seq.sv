@@ -538,8 +538,11 @@ module blh_pat_seq
   assign record_credit = record_credit_q || ctrl.record_credit;
   assign record_send = record_head_valid && record_credit && !record_discard;
   assign record_late = record_inflight_q && (record_wait_q == RECORD_GRACE_W'(RECORD_GRACE));
-  assign record_stalled = record_late && !rerun_pass
-      && (clk_seq_status.record_stall || (state_q == PAT_NORMAL_DRAIN));
+  // Count only cycles that wait for the record: a held load, or the pass end
+  // once its last load is done. The flush is issued while earlier loads still
+  // shift, so a drain state alone would count cycles in which nothing waits.
+  assign record_stalled = record_late && !rerun_pass && (clk_seq_status.record_stall
+      || ((state_q == PAT_NORMAL_DRAIN) && clk_seq_status.drained));
   assign record_drop = record_stalled && (record_stall_q >= glb_cfg.log_stall_limit)
       && !record_discard;
   assign record_pop = record_send || (record_head_valid && record_discard);
