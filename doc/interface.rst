@@ -745,7 +745,11 @@ the log. In the normal pass, loads that start within one round trip (see
 log's answer cannot be back sooner. A load that starts later waits until the
 log has taken the record, even when the log has room, for at most
 ``LOG_STALL_LIMIT`` cycles, after which the record is dropped and counted in
-``FAILLOG_STATUS.dropped``. A rerun waits for the log without dropping,
+``FAILLOG_STATUS.dropped``. The limit counts only the cycles in which a
+load is held for the record, or, at the end of the normal pass, the cycles
+after the last load has ended. A cycle in which a load is still shifting, or
+in which the load is held for another reason such as a budget hold, does
+not count. A rerun waits for the log without dropping,
 within its rerun limit. Records from different slices are taken
 round-robin. The order of records of one slice is kept. A record still
 waiting when its run is aborted, or when its rerun reaches the limit, is

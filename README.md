@@ -634,6 +634,11 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
   13-cycle intervals lose 1 to 2 cycles at each boundary since the reach
   stages, and many short-table runs of the large build are checked that
   way.
+- With a 1:2 or 1:4 domain, the record stall limit counts a held load only
+  in cycles that end at an edge common to every domain, so a load can wait
+  up to two or four times `LOG_STALL_LIMIT` cycles for its record, which is
+  more than the specification's "at most". `diag_log_full` runs with 1:1
+  domains only, and no test covers the ratioed case.
 - No checker asserts that every slice's first status after a warm reset
   reaches Access before the thaw. `reset_warm_faulted` at three reach
   stages and the reset controller's unit test are what show it.
