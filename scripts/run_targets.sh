@@ -82,11 +82,17 @@ done < <(
 
 # Run one target and print its verdict as soon as it is known
 run_target() {
-  local target=$1 start status verdict report
+  local target=$1 start status verdict report cpu
   start=$SECONDS
-  make --no-print-directory -j "$jobs" --output-sync=target "$target" \
-    > "$log_dir/$target.log" 2>&1 < /dev/null
+  # Time the processes of the target, which bash counts once make has waited for them
+  {
+    TIMEFORMAT='%U %S'
+    time make --no-print-directory -j "$jobs" --output-sync=target "$target" \
+      > "$log_dir/$target.log" 2>&1 < /dev/null
+  } 2> "$log_dir/$target.time"
   status=$?
+  cpu=$(awk '{ printf "%.1f", ($1 + $2) / 60 }' "$log_dir/$target.time")
+  echo "$cpu" > "$log_dir/$target.cpu"
   if [[ $status -eq 0 ]]; then
     verdict=PASS
   elif [[ $known == *" $target "* ]]; then
@@ -103,7 +109,7 @@ run_target() {
   fi
   {
     flock 9
-    echo "=== $target: $verdict, $((SECONDS - start)) s, log in $log_dir/$target.log"
+    echo "=== $target: $verdict, $((SECONDS - start)) s, CPU $cpu min, log in $log_dir/$target.log"
     [[ -n $report ]] && printf '%s\n' "$report"
   } 9> "$log_dir/.print.lock"
 }
@@ -119,7 +125,7 @@ run_lane() {
 trap 'kill $(jobs -p) 2> /dev/null; exit 130' INT TERM
 
 for target in "$@"; do
-  rm -f "$log_dir/$target.verdict"
+  rm -f "$log_dir/$target.verdict" "$log_dir/$target.cpu"
 done
 
 echo "run_targets: ${#ordered[@]} lanes, $slots at a time, $jobs make jobs each"
@@ -143,12 +149,13 @@ known_failed=0
 for target in "$@"; do
   verdict=$(cat "$log_dir/$target.verdict" 2> /dev/null || echo "FAIL (no verdict)")
   seconds=$(cat "$log_dir/$target.seconds" 2> /dev/null || echo "?")
+  cpu=$(cat "$log_dir/$target.cpu" 2> /dev/null || echo "?")
   case $verdict in
     PASS) passed=$((passed + 1)) ;;
     "FAIL (known issue)") known_failed=$((known_failed + 1)) ;;
     *) failed=$((failed + 1)) ;;
   esac
-  echo "$target: $verdict, $seconds s"
+  echo "$target: $verdict, $seconds s, CPU $cpu min"
 done
 
 echo "wall time: $((SECONDS - wall_start)) s"
