@@ -15,7 +15,7 @@ known=" ${KNOWN_FAILING:-} "
 
 # Start the longest targets first. A fresh tree has no recorded times, so
 # these names stand in for them.
-heavy=(${HEAVY_TARGETS:-test-top test-slice-units test-slice sample-test fault-coverage galois-check})
+heavy=(${HEAVY_TARGETS:-test-top test-top-stages test-slice-units test-slice sample-test fault-coverage galois-check})
 
 # Targets in one serial group share outputs and run one after another in the
 # order given here. galois-check creates the sample folder that the
