@@ -8,7 +8,9 @@ branch arm is its own bucket), expression and user cover points. The
 top-level testbenches record line and user cover points, and the toggles of
 the top-level ports come from a monitor in the top-level testbench.
 ``make coverage`` then merges the data with ``verilator_coverage`` and
-checks it per RTL unit.
+checks it per RTL unit. The test builds at another reach-stage count (the
+top-level group of ``make test-top-stages`` and any build given
+``FABRIC_STAGES``) record no coverage, so only the shipped builds count.
 
 Running it
 ----------
