@@ -31,9 +31,9 @@ Parameter                Value   Reason
 
 The slice alone also elaborates with 8 chains, but one package serves every
 harness. The ``pat_drain`` harness also has a ``prove_small`` task that
-reads the small build's package instead, and the ``part_release`` harness a
-``prove_s3`` task that sets 3 reach stages through ``BLH_FABRIC_STAGES``, as
-the build packages allow. The slice is instantiated only in
+reads the small build's package instead, and the ``part_release`` harness
+``prove_s2`` and ``prove_s3`` tasks that set 2 and 3 reach stages through
+``BLH_FABRIC_STAGES``, as the build packages allow. The slice is instantiated only in
 ``dv/formal/blh_formal_slice.sv``, which connects it as ``blh_lbist`` does.
 The warm reset sequencer ``blh_reset_ctrl`` takes its freeze lead and trail
 from ``blh_pkg`` and drives the slice's ``rst_n`` directly. Its freeze
@@ -175,6 +175,7 @@ fifo             cover       40    PASS   1 s
 part_isolation   prove       20    PASS   8 s
 part_isolation   cover       30    PASS   14 s
 part_release     prove       -     PASS   9 s
+part_release     prove_s2    -     PASS   10 s
 part_release     prove_s3    -     PASS   10 s
 part_release     cover       50    PASS   202 s
 pat_drain        prove       -     PASS   12 s
@@ -206,8 +207,8 @@ proofs follow in their own section.
      - ``make formal FORMAL_HARNESS=part_isolation``
    * - Return to mission mode, freeze margins at the slice flops
      - ``blh_slice`` with ``blh_reset_ctrl`` and ``blh_reach_stage``, any
-       partition index, formal build with 1 reach stage (``prove``) and 3
-       (``prove_s3``)
+       partition index, formal build with 1 reach stage (``prove``), 2
+       (``prove_s2``) and 3 (``prove_s3``)
      - Proved, PDR
      - ``make formal FORMAL_HARNESS=part_release``
    * - Bounded abort, 55 cycles at the sequencer
@@ -330,12 +331,14 @@ slice's own warm reset (after its synchronizer) is asserted, the guard's
 freeze flop is set. It has been set for ``SLICE_FREEZE_LEAD`` (2) cycles when
 that reset asserts, and it stays set for ``SLICE_FREEZE_TRAIL`` (4) cycles
 from its release. A power-on reset of the slice is left out, as in the
-checker. The ``prove_s3`` task checks the same margins with 3 reach stages,
-where the reset controller's lead is 5 cycles and its trail 2. Mutant rows
-M117 and M118 run ``prove`` and ``prove_s3`` on a copy with a reach stage
-fault. A freeze stage that resets to 0 thaws the guard while the slice is
-still held in reset after ``por_n`` (step 4), and a freeze taken one stage
-early ends the freeze trail a cycle short.
+checker. The ``prove_s2`` and ``prove_s3`` tasks check the same margins
+with 2 and 3 reach stages, where the reset controller's lead is 4 and 5
+cycles and its trail 3. Mutant rows M117 and M118 run ``prove`` and
+``prove_s2`` on a copy with a reach stage fault. A freeze stage that resets
+to 0 thaws the guard while the slice is still held in reset after ``por_n``
+(step 4), and a freeze taken one stage early ends the freeze trail a cycle
+short at 2 stages. At 3 stages the trail that waits for the slices' status
+has a cycle to spare, so that task does not see the fault.
 
 Bounded abort
 ~~~~~~~~~~~~~
