@@ -35,10 +35,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(BLH_RAM_LIBS) $(ADDITIONAL_SLOW_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(BLH_RAM_LIBS) $(ADDITIONAL_FAST_LIBS)
 
-# Repair hold with margin, because the extracted parasitics after routing
-# took up to 33 ps off the fast-corner hold slack that the repair after
-# global routing had left in the small slice
-export HOLD_SLACK_MARGIN = 40
+# Repair hold with a margin for the extracted parasitics after routing, which
+# took 8 to 11 ps off the fast-corner hold slack that the repair after global
+# routing had left in the slices. The port budget in ports.tcl reads the same
+# margin, so a join's two halves add up to it.
+export HOLD_SLACK_MARGIN = 20
 
 # Skip the flow's metrics report after each stage, which times the whole
 # block again and takes minutes. The summary below replaces it.

@@ -1,8 +1,21 @@
 # Shared clock and port constraints
 
-# Shortest clock-to-output of a flop at the fast corner, the earliest that a
-# flop in the neighbouring block can change a shared net
-set flop_clk_to_q 25
+# Join hold budget, in ps. A join runs from a flop in one block to a flop in
+# its neighbour, whose trees may differ by up to join_skew at either corner.
+# Its hold margin is split, so the driving block pads its outputs by
+# join_share and the receiving block repairs the rest at its inputs, each at
+# the flow's own repair margin. The clock-to-output is the shortest of the
+# library's flops at the fast corner, and capture_hold the largest hold
+# constraint of its flops there at the slews that a port flop sees.
+set flop_clk_to_q 30
+set join_skew 10
+set capture_hold 5
+if {[info exists ::env(HOLD_SLACK_MARGIN)]} {
+  set repair_margin $::env(HOLD_SLACK_MARGIN)
+} else {
+  set repair_margin 20
+}
+set join_share [expr {max(0.0, ($capture_hold + $repair_margin + $join_skew - $flop_clk_to_q) / 2.0)}]
 
 set tap_input_names {tms tdi trst_n}
 set tap_output_names {tdo tdo_en}
@@ -31,24 +44,27 @@ proc blh_reference_pin {clock outputs} {
   return [dict get $registers [lindex [lsort -dictionary [dict keys $registers]] 0]]
 }
 
-# Time the ports of one clock from the clock's arrival at a flop of the block.
-# Both sides of a join are then referred to the edge at their flops, at each
-# corner, so hold at the ports is closed inside each block. The minimum output
-# delay is negative because the neighbour's inputs assume the data holds for
-# a clock-to-output after the edge. Before the clock tree is built the
-# reference flop sees the ideal edge.
+# Time the ports of one clock from the clock's arrival at a flop of the block,
+# so both sides of a join are referred to the edge at their own flops at each
+# corner. The maximum delay is a third of the period. The minimum input delay
+# is the driving flop's clock-to-output less the skew allowance, plus the
+# share that the driving block padded. The minimum output delay asks hold
+# repair for that share beyond the clock-to-output. Before the clock tree is
+# built the reference flop sees the ideal edge.
 proc blh_port_budget {clock inputs outputs} {
-  global flop_clk_to_q
+  global flop_clk_to_q join_skew join_share repair_margin
   set period [get_property [get_clocks $clock] period]
   set budget [expr {$period / 3.0}]
   set reference [blh_reference_pin $clock $outputs]
   if {[llength $inputs] > 0} {
     set_input_delay -clock $clock -reference_pin $reference -max $budget $inputs
-    set_input_delay -clock $clock -reference_pin $reference -min $flop_clk_to_q $inputs
+    set_input_delay -clock $clock -reference_pin $reference \
+      -min [expr {$flop_clk_to_q - $join_skew + $join_share}] $inputs
   }
   if {[llength $outputs] > 0} {
     set_output_delay -clock $clock -reference_pin $reference -max $budget $outputs
-    set_output_delay -clock $clock -reference_pin $reference -min [expr {-$flop_clk_to_q}] $outputs
+    set_output_delay -clock $clock -reference_pin $reference \
+      -min [expr {$repair_margin - $flop_clk_to_q - $join_share}] $outputs
   }
 }
 
