@@ -23,6 +23,15 @@ BLOCKS = {
     "central-large-scheduler": ("blh_lbist_large_blh_scheduler", ("clk",), True),
     "central-large-diag": ("blh_lbist_large_blh_diag", ("clk",), True),
     "central-large-fabric": ("blh_lbist_large_blh_fabric", ("clk",), True),
+    "central-small-access": ("blh_lbist_small_blh_access", ("clk", "tck"), True),
+    "central-small-scheduler": ("blh_lbist_small_blh_scheduler", ("clk",), True),
+    "central-small-diag": ("blh_lbist_small_blh_diag", ("clk",), True),
+    "central-small-fabric": ("blh_lbist_small_blh_fabric", ("clk",), True),
+}
+
+# Hardened blocks of each assembly, whose abstracts it reads per corner
+ASSEMBLY_BLOCKS = {
+    "small": ("blh_slice", "blh_access", "blh_scheduler", "blh_diag", "blh_fabric"),
 }
 
 # Ports of a large central block that leave the subsystem. They meet the
@@ -42,9 +51,9 @@ TOP_LEVEL_PORTS = {
                "ate_out_ready", "ate_out_data"),
 }
 
-# Largest large central block after synthesis that routes in the machine's
-# memory, which takes about 18 GB for 60,000 cells
-SYNTH_CELL_LIMIT = 50000
+# Largest central block after synthesis: a large one routes in the machine's
+# memory, and a small one keeps the small chain within its working time
+SYNTH_CELL_LIMIT = {"large": 50000, "small": 25000}
 
 NUMBER = r"-?\d+(?:\.\d+)?(?:[eE][-+]?\d+)?"
 SUMMARY_LINE = re.compile(rf"^(design|cells|macros|area|utilization|unrouted) (\S+)$|"
@@ -109,11 +118,12 @@ def check_ports(netlist, target, flow_home):
     if not netlist.is_file():
         raise ReportError(f"{netlist}: netlist is missing")
     lib_dir = flow_home / "platforms" / "asap7" / "lib" / "NLDM"
-    libs = sorted(lib_dir.glob("asap7sc7p5t_*_RVT_FF_nldm_*.lib*")) + [lib_dir / f"{ram}.lib" for ram in ("fakeram7_256x256", "fakeram7_256x32")]
+    libs = sorted(lib_dir.glob("asap7sc7p5t_*_RVT_FF_nldm_*.lib*")) + \
+        [lib_dir / f"{ram}.lib" for ram in ("fakeram7_256x256", "fakeram7_256x32", "fakeram7_64x256")]
     for path in libs:
         if not path.is_file():
             raise ReportError(f"{path}: liberty file is missing")
-    unit = target.split("central-large-", 1)[1]
+    unit = target.split("-", 2)[2]
     skipped = TOP_LEVEL_PORTS.get(unit, ())
     env = dict(os.environ, BLH_LIBS=" ".join(map(str, libs)), BLH_NETLIST=str(netlist),
                BLH_TOP=f"blh_{unit}", BLH_SKIPPED=" ".join(skipped),
@@ -144,10 +154,11 @@ def check_ports(netlist, target, flow_home):
 
 
 def report_synth(work, target, flow_home):
-    """Check the synthesized netlist of a large central block: its size and its cuts."""
+    """Check the synthesized netlist of a central block: its size and its cuts."""
     design, _, central = BLOCKS[target]
     if not central:
-        raise ReportError(f"{target} is not a large central block")
+        raise ReportError(f"{target} is not a central block")
+    limit = SYNTH_CELL_LIMIT[target.split("-")[1]]
     stat = work / "reports" / "asap7" / design / "base" / "synth_stat.txt"
     if not stat.is_file():
         raise ReportError(f"{stat}: report is missing")
@@ -159,19 +170,69 @@ def report_synth(work, target, flow_home):
     if not netlist.is_file():
         netlist = results / "1_synth.v"
     print(f"{target} ({design}, synthesis)")
-    print(f"  cells {cells[-1]} (limit {SYNTH_CELL_LIMIT})")
+    print(f"  cells {cells[-1]} (limit {limit})")
     problems = []
-    if int(cells[-1]) > SYNTH_CELL_LIMIT:
-        problems.append(f"{cells[-1]} cells after synthesis, above {SYNTH_CELL_LIMIT}")
+    if int(cells[-1]) > limit:
+        problems.append(f"{cells[-1]} cells after synthesis, above {limit}")
     return problems + check_ports(netlist, target, flow_home)
 
 
 def hold_buffers(log_dir):
-    """Count the hold buffers that timing repair inserted in clock tree synthesis."""
-    log = log_dir / "4_1_cts.log"
+    """Count the hold buffers that timing repair inserted in clock tree synthesis and after global routing."""
+    counts = []
+    for stage in ("4_1_cts", "5_1_grt"):
+        log = log_dir / f"{stage}.log"
+        if not log.is_file():
+            raise ReportError(f"{log} is missing")
+        counts.append(sum(int(count) for count in re.findall(r"Inserted (\d+) hold buffers", log.read_text())))
+    return counts
+
+
+def flow_cost(log_dir):
+    """Add up the wall time of the flow's steps and find their peak memory."""
+    steps = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\..*Peak memory: (\d+)KB")
+    seconds, peak = 0.0, 0
+    for log in sorted(log_dir.glob("*.log")):
+        for hours, minutes, secs, memory in steps.findall(log.read_text(errors="replace")):
+            seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+            peak = max(peak, int(memory))
+    if not seconds:
+        raise ReportError(f"{log_dir}: no step times in the flow's logs")
+    return seconds, peak / 1024 ** 2
+
+
+def power_grid(log_dir):
+    """Check the flow's power-grid analysis in the final report."""
+    log = log_dir / "6_report.log"
     if not log.is_file():
         raise ReportError(f"{log} is missing")
-    return sum(int(count) for count in re.findall(r"Inserted (\d+) hold buffers", log.read_text()))
+    text = log.read_text(errors="replace")
+    problems = [f"power grid: {line.strip()}" for line in text.splitlines() if "[ERROR PSM" in line]
+    for net in ("VDD", "VSS"):
+        if f"All shapes on net {net} are connected" not in text:
+            problems.append(f"power grid: no connectivity result for {net} in {log.name}")
+    drops = re.findall(r"Worstcase IR drop: (\S+) V", text)
+    return problems, drops
+
+
+def abstracts(log_dir, blocks):
+    """Name the abstract of each block that each corner read, and check its corner."""
+    log = log_dir / "6_report.log"
+    read = re.findall(r"read_liberty -corner (\S+) (\S+)", log.read_text(errors="replace"))
+    problems = []
+    for corner in CORNERS:
+        names = []
+        for block in blocks:
+            views = [Path(path) for scene, path in read if scene == corner and Path(path).name.startswith(f"{block}_")]
+            if len(views) != 1:
+                problems.append(f"{corner} read {len(views)} abstracts of {block}")
+                continue
+            written = views[0].resolve().name if views[0].exists() else views[0].name
+            names.append(f"{views[0].name} ({written})")
+            if written != f"{block}_{corner}.lib":
+                problems.append(f"{corner} read {written} for {block}")
+        print(f"  abstracts at {corner}: {', '.join(names)}")
+    return problems
 
 
 def report_block(work, target, flow_home):
@@ -185,7 +246,15 @@ def report_block(work, target, flow_home):
     print(f"  cells {int(summary['cells'])} (macros {int(summary['macros'])}), "
           f"area {summary['area']:.1f} um2, utilization {summary['utilization']:.1f}%, "
           f"DRC {drc}, unrouted {int(summary['unrouted'])}")
-    print(f"  hold buffers after CTS {hold_buffers(base('logs'))}")
+    cts_buffers, grt_buffers = hold_buffers(base("logs"))
+    seconds, peak = flow_cost(base("logs"))
+    grid, drops = power_grid(base("logs"))
+    print(f"  hold buffers {cts_buffers} in CTS, {grt_buffers} after global routing")
+    print(f"  flow wall time {seconds / 60:.1f} min, peak memory {peak:.1f} GB")
+    print(f"  power grid {'connected' if not grid else 'FAILED'}, worst IR drop {', '.join(drops) or 'not reported'} V")
+    problems += grid
+    if target in ASSEMBLY_BLOCKS:
+        problems += abstracts(base("logs"), ASSEMBLY_BLOCKS[target])
     print(f"  {'corner':6} {'clock':5} {'setup WNS':>10} {'setup TNS':>10} {'hold WNS':>10} {'hold TNS':>10}")
     for corner in CORNERS:
         for clock in sorted({key[1] for key in summary["timing"] if key[0] == corner}):
