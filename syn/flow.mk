@@ -37,8 +37,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(BLH_RAM_LIBS) $(ADDITIONAL_FAST_LIB
 
 # Repair hold with a margin for the extracted parasitics after routing, which
 # took 8 to 11 ps off the fast-corner hold slack that the repair after global
-# routing had left in the slices. The port budget in ports.tcl reads the same
-# margin, so a join's two halves add up to it.
+# routing had left in the slices. The margin is a repair target on top of
+# the port budget in ports.tcl, which closes every join at zero slack.
 export HOLD_SLACK_MARGIN = 20
 
 # Skip the flow's metrics report after each stage, which times the whole

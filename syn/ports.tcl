@@ -2,20 +2,18 @@
 
 # Join hold budget, in ps. A join runs from a flop in one block to a flop in
 # its neighbour, whose trees may differ by up to join_skew at either corner.
-# Its hold margin is split, so the driving block pads its outputs by
-# join_share and the receiving block repairs the rest at its inputs, each at
-# the flow's own repair margin. The clock-to-output is the shortest of the
-# library's flops at the fast corner, and capture_hold the largest hold
-# constraint of its flops there at the slews that a port flop sees.
+# The budget holds at zero slack on both sides: the driving block's outputs
+# change no earlier than flop_clk_to_q plus join_share after its reference
+# clock, which is what the receiving block's minimum input delay assumes
+# after a tree up to join_skew later. Whatever the join still lacks is split
+# between the two sides as join_share. The repair margin is a target on top
+# of each side, never part of the budget. The clock-to-output is the shortest
+# of the library's flops at the fast corner, and capture_hold the largest
+# hold constraint of its flops there at the slews that a port flop sees.
 set flop_clk_to_q 30
 set join_skew 10
 set capture_hold 5
-if {[info exists ::env(HOLD_SLACK_MARGIN)]} {
-  set repair_margin $::env(HOLD_SLACK_MARGIN)
-} else {
-  set repair_margin 20
-}
-set join_share [expr {max(0.0, ($capture_hold + $repair_margin + $join_skew - $flop_clk_to_q) / 2.0)}]
+set join_share [expr {max(0.0, ($capture_hold + $join_skew - $flop_clk_to_q) / 2.0)}]
 
 set tap_input_names {tms tdi trst_n}
 set tap_output_names {tdo tdo_en}
@@ -47,12 +45,12 @@ proc blh_reference_pin {clock outputs} {
 # Time the ports of one clock from the clock's arrival at a flop of the block,
 # so both sides of a join are referred to the edge at their own flops at each
 # corner. The maximum delay is a third of the period. The minimum input delay
-# is the driving flop's clock-to-output less the skew allowance, plus the
-# share that the driving block padded. The minimum output delay asks hold
-# repair for that share beyond the clock-to-output. Before the clock tree is
+# is the driving flop's clock-to-output and share less the skew allowance,
+# and the minimum output delay asks for the clock-to-output and share, so a
+# zero hold slack on each side closes the join. Before the clock tree is
 # built the reference flop sees the ideal edge.
 proc blh_port_budget {clock inputs outputs} {
-  global flop_clk_to_q join_skew join_share repair_margin
+  global flop_clk_to_q join_skew join_share
   set period [get_property [get_clocks $clock] period]
   set budget [expr {$period / 3.0}]
   set reference [blh_reference_pin $clock $outputs]
@@ -64,7 +62,7 @@ proc blh_port_budget {clock inputs outputs} {
   if {[llength $outputs] > 0} {
     set_output_delay -clock $clock -reference_pin $reference -max $budget $outputs
     set_output_delay -clock $clock -reference_pin $reference \
-      -min [expr {$repair_margin - $flop_clk_to_q - $join_share}] $outputs
+      -min [expr {-($flop_clk_to_q + $join_share)}] $outputs
   }
 }
 
