@@ -243,10 +243,14 @@ small build added DR-22 to DR-26.
        Fabric-to-slice paths of 0.1 ns meet a capture clock delayed by the
        macro's own tree and fail hold at assembly.
      - Medium
-     - Every block port has a maximum delay of a third of the period and a
-       minimum delay of a flop's clock-to-output, measured from the clock's
-       arrival at a flop of the block, so that they follow the block's clock
-       insertion at each corner (``syn/ports.tcl``).
+     - Every block port has a maximum delay of a third of the period,
+       measured from the clock's arrival at a flop of the block, so that it
+       follows the block's clock insertion at each corner. The minimum
+       delays close each join at zero hold slack on both sides. An output
+       changes no earlier than a flop's shortest clock-to-output (30 ps)
+       after the block's clock, and an input is taken to change no earlier
+       than that less the largest skew between two blocks' trees (10 ps).
+       Hold repair adds 20 ps of margin on top (``syn/ports.tcl``).
      - Hold slack at WC and BC of each routed block (``make pnr-report``).
        The one routed small slice missed hold at BC by 32.9 ps at its
        outputs, before the hold margin now in the configuration. The routed

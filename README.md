@@ -333,12 +333,16 @@ beside the config of its parent in `syn/<build>/`. The configs share
 names the block after its folder and keeps its power grid and routing on M5
 and below. The SDCs share `syn/ports.tcl`. `clk` closes at 1667 ps and
 `tck` at 20 ns at the slow corner, and both corners are timed. Every block
-port has a maximum delay of a third of the period and a minimum delay of
-25 ps (a flop's clock-to-output at the fast corner), measured from the
-clock's arrival at a flop of the block (one that drives an output). The
-port budget thus follows the block's own clock insertion at each corner, as
-the neighbouring block's flops see theirs. Every block repairs hold with
-40 ps of margin. The exceptions and their reasons are in `syn/ports.tcl`:
+port has a maximum delay of a third of the period, measured from the
+clock's arrival at a flop of the block (one that drives an output), so the
+port budget follows the block's own clock insertion at each corner, as the
+neighbouring block's flops see theirs. The minimum delays close every join
+between blocks at zero hold slack on both sides. An output must change no
+earlier than 30 ps after the block's clock (the shortest clock-to-output of
+a flop at the fast corner), and an input is taken to change no earlier than
+20 ps after it, because the neighbour's tree may be up to 10 ps earlier.
+Hold repair aims at 20 ps of margin on top of that budget, for the
+parasitics that routing adds. The exceptions and their reasons are in `syn/ports.tcl`:
 no timing from `trst_n`, no timing from `por_n` into the `tck` flops, which
 it reaches only asynchronously, `tdo_en` timed on `tck`, and a one-period
 maximum delay with no hold check on the bundled data between `clk` and
