@@ -96,14 +96,17 @@ pulse and 2 + ``S`` + T for a two-cycle pulse (edge 13, 12 cycles and 11
 cycles in the small build, edge 14, 13 and 12 in the large). A pulse that
 no edge samples low may be missed, or taken as a one-cycle pulse.
 
-A pulse that begins before the guard has thawed from an earlier one keeps it
-frozen. The internal reset is asserted in at least one cycle between the new
-pulse's edges 1 and 6 + ``S``, counted as above, and the guard thaws no
-later than the table gives for the new pulse on its own.
+A pulse whose edge 1 is no later than edge H' + T - ``S`` - 2 of an earlier
+one keeps the guard frozen. A later one may let it thaw first and then runs
+as a pulse of its own, so a transfer taken in that thaw is carried out
+before the new reset. The internal reset is asserted in at least one cycle
+between the new pulse's edges 1 and 6 + ``S``, counted as above, and the guard
+thaws no later than the table gives for the new pulse on its own.
 
 After ``por_n`` the guard stays frozen, and the internal reset asserted,
-until ``rst_n`` is high and the release steps above have run. During the
-whole frozen period:
+until ``rst_n`` is high and the release steps above have run. Edge H is
+then the first edge at which ``por_n`` and ``rst_n`` are both sampled high,
+and H' is H. During the whole frozen period:
 
 * a partition that is not out of service keeps its mission values,
 * an out-of-service partition keeps ``clamp``, ``reset_req``,
@@ -169,10 +172,12 @@ An end leaves the sequencer in cycle t and then passes the sequencer's done
 flop, the slice's output flop, the reach stages, the fabric's port flop and
 the input flop of Diag, whose output flop drives ``sm_done``. It shows at the
 slice's fabric port in cycle t + 2 and on ``sm_done`` in cycle t + L, where
-L = ``FABRIC_ROUND_TRIP`` / 2 + ``UNIT_PORT_STAGES`` + 2 = ``S`` + 5. The
-sequencer takes no step while the guard is frozen, so the last end that can
-leave it before a warm reset leaves in the first frozen cycle, the cycle
-after edge 3 + ``S``.
+L = ``FABRIC_ROUND_TRIP`` / 2 + ``UNIT_PORT_STAGES`` + 2 = ``S`` + 5. An
+end after the release wait leaves the sequencer in the cycle after the
+synchronized ``quiesce_ack`` is first low, so ``sm_done`` comes L + 3 or
+L + 4 cycles after ``quiesce_ack`` falls. The sequencer takes no step while
+the guard is frozen, so the last end that can leave it before a warm reset
+leaves in the first frozen cycle, the cycle after edge 3 + ``S``.
 
 ========================================================= ========== ==========
 Figure                                                    Large      Small
@@ -365,7 +370,9 @@ sm_fault_valid      out   1        Fault report valid
 sm_fault_ready      in    1        Fault report taken
 sm_fault_partition  out   log2 P   Partition of the report
 sm_fault_code       out   4        Result code of the report
-sm_fault_interval   out   4        Lowest failing interval, 0 otherwise
+sm_fault_interval   out   4        Lowest interval of the run's
+                                   failing-interval bitmap, 0 when it is
+                                   empty
 irq                 out   1        Interrupt, level
 =================== ===== ======== ===========================================
 
@@ -447,9 +454,10 @@ consecutive cycles that end at a rising edge of that domain, and the domain's
 flops take one edge at the end of the window. For a 1:1 domain a pulse is a
 single cycle of ``cg_en`` high. Outside mission mode, ``cg_en`` of a 1:r
 domain changes only after a cycle that ends at a rising edge of that domain,
-so a window is never cut short or stretched. The testbench clock gate passes a
-domain edge when ``cg_en`` was high in the last cycle before it. The cycle of
-a pulse means the last cycle of its window.
+so a window is never cut short or stretched, except that the warm-reset
+freeze ends an open window at once, and its domain then takes no edge. The
+testbench clock gate passes a domain edge when ``cg_en`` was high in the last
+cycle before it. The cycle of a pulse means the last cycle of its window.
 
 A run
 -----
@@ -522,10 +530,14 @@ shift pulse of the next load, minus ``S``. With ``S`` = 2, every domain at
 1:1 taking two pulses, ``dead_pre`` = ``dead_post`` = 1 and the default
 stagger, the overhead is at most 8 cycles in both builds. Interval
 boundaries add no cycles when the next table entry has arrived and ``3 * (L -
-1) * S + 4 * g >= 11``, where ``g`` is the number of cycles from the last
-shift pulse of a load to the first of the next. Every setting with the
-default stagger meets this. Shorter loads lose at most two cycles at a
-boundary.
+1) * S + 4 * g >= 11``, where ``L`` is the chain length, ``S`` the divider
+and ``g`` the number of cycles from the last shift pulse of a load to the
+first of the next. The next entry has arrived once the interval has lasted
+``FABRIC_ROUND_TRIP`` + ``P`` + 17 cycles, with ``P`` the partition count
+(27 in the small build, 41 in the large), counted as its pattern count
+times ``(L - 1) * S + g``, even when every slice prefetches and one snapshot
+copies first. Every setting with the default stagger meets this. Shorter loads
+lose at most two cycles at a boundary.
 
 Scan-enable pipeline
 ~~~~~~~~~~~~~~~~~~~~
@@ -703,16 +715,18 @@ with ``l mod W = i``. A load shift waits until every owned input group has a
 beat and every owned output group has room. The first shift of a load or of
 the flush also waits until all ``Mw`` mask words of the unload it starts have
 arrived. The flush takes no other input, so its later shifts wait for output
-room only. The interval table still sets each interval's pattern count and
-``tp_en``, and its seeds, golden signatures, weights and hold thresholds are
-unused. The MISR and the golden compare are off in ATE mode, and a run that
-completes reports PASS. When an ATE run ends, whether completed or aborted,
-input beats still queued for its groups are discarded, so the next run of
-those groups starts from an empty stream. Beats that those groups accept
-before the run's ``sm_done`` can be discarded too, so the tester sends the
-next run's stream only after that ``sm_done``. Output words that an aborted
-run had produced still leave on its output groups. A pattern takes at least ``(Mw + ate_init_cycles + L)
-* S`` cycles plus the capture window.
+room only. A load shift can also wait for credits between the fabric and the
+slice, so the shift rate of an ATE load is not specified. The interval table
+still sets each interval's pattern count and ``tp_en``, and its seeds, golden
+signatures, weights and hold thresholds are unused. The MISR and the golden
+compare are off in ATE mode, and a run that completes reports PASS. When an
+ATE run ends, whether completed or aborted, input beats still queued for its
+groups are discarded, so the next run of those groups starts from an empty
+stream. Beats that those groups accept before the run's ``sm_done`` can be
+discarded too, so the tester sends the next run's stream only after that
+``sm_done``. Output words that an aborted run had produced still leave on its
+output groups. A pattern takes at least ``L * S`` cycles, with ``S`` the
+divider, plus the capture window.
 
 Diagnosis
 ---------
@@ -779,8 +793,12 @@ Code Name             Meaning
 
 Every run end gives one ``sm_done`` pulse for its partition with
 ``sm_result``, sets ``IRQ_STATUS.done`` and updates the partition's
-``RESULT`` register. A run that was admitted (its snapshot was requested) and
-did not pass also gives one fault report, as does every recovery. A request
+``RESULT`` register. A read whose first access cycle is the cycle of the
+end's ``sm_done`` or later shows the end in ``RESULT`` and ``IRQ_STATUS``.
+``RESULT`` holds the failing-interval bitmap and diag overflow of the run
+that ended, whatever its result, and 0 in both for an end from the
+scheduler. A run that was admitted (its snapshot was requested) and did not
+pass also gives one fault report, as does every recovery. A request
 cancelled before admission, or refused for budget before admission, gives
 ``sm_done`` only. Two ends of one partition never share a cycle. The
 scheduler refuses a request pending behind a run only once the run has
@@ -866,11 +884,13 @@ Write                 Acted on from
 ``PART_COST.prio``    w + 1
 ===================== ==============
 
-A request that is high only in cycles before the completion of a ``BUDGET``
-write can therefore be refused on the old value, and its ``sm_done`` with
-BUDGET can come after the write. A new priority ranks every admission, hold
-and resume that the scheduler decides from that cycle on, and every earlier
-decision uses the old priority.
+In both builds, with nothing else pending, a request first high in cycle
+w - 4 or earlier meets the old ``BUDGET`` value and one first high in cycle
+w - 3 or later meets the new one. A request that is high only in cycles
+before the completion of a ``BUDGET`` write can therefore be refused on the
+old value, and its ``sm_done`` with BUDGET can come after the write. A new
+priority ranks every admission, hold and resume that the scheduler decides
+from that cycle on, and every earlier decision uses the old priority.
 
 An increase of ``BUDGET`` is enforced at once. When ``BUDGET`` falls below
 the counted sum, runs are held, lowest priority first, until the counted sum
@@ -884,8 +904,9 @@ therefore never release the cost of a run that is still shifting. The
 enforced budget takes the new value once the held runs have stopped. While a
 decrease is pending, nothing is admitted or resumed. A held run whose cost
 alone exceeds ``BUDGET``, or that stays held ``HOLD_LIMIT`` cycles, ends
-through the abort exit with BUDGET. Held runs resume in priority order as
-budget frees, before any new admission of equal or lower priority. A run
+through the abort exit with BUDGET. A budget end stops the run as an abort
+does, in a cycle that is not specified. Held runs resume in priority order
+as budget frees, before any new admission of equal or lower priority. A run
 held while its snapshot is still copying is started with its hold already
 set, and reports stopped before its first pulse. If it must end for budget
 before it starts, it ends with BUDGET without touching the partition. A hold
@@ -897,15 +918,15 @@ Aborts
 
 ``sm_abort[p]`` and ``CMD_ABORT`` bit ``p`` end partition ``p``'s pending
 request, its admission, or its run. An abort and a request for one partition
-in the same cycle: the abort wins and the request is dropped. An abort when
-nothing is pending or running for that partition has no effect. An abort of
-a run that also has a new request pending behind it ends both, the run with
-its own ``sm_done`` ABORTED through the exit and the pending request with
-another ABORTED, in either order. A second abort that arrives before the
-first cancellation's ``sm_done`` has gone out merges into it. A request that
-arrives after an abort is kept. When an abort meets a pending request that
-the scheduler is refusing for budget, the order is free, and the request
-ends once with either ABORTED or BUDGET.
+in the same cycle: the abort wins and the request is dropped without an end
+of its own. An abort when nothing is pending or running for that partition has
+no effect. An abort of a run that also has a new request pending behind it
+ends both, the run with its own ``sm_done`` ABORTED through the exit and the
+pending request with another ABORTED, in either order. A second abort that
+arrives before the first cancellation's ``sm_done`` has gone out merges into
+it. A request that arrives after an abort is kept. When an abort meets a
+pending request that the scheduler is refusing for budget, the order is free,
+and the request ends once with either ABORTED or BUDGET.
 
 ============================================== =================================
 Partition state when the abort arrives         Outcome
@@ -990,7 +1011,10 @@ timeout value, so a value of 0 expires in the first cycle. An acknowledge
 counts from the cycle it leaves the two-flop synchronizer. An acknowledge
 seen in the same cycle as the expiry wins, and the sequence goes on. The
 expiry of the last wait of a recovery or of a recover command gives
-ACK_STUCK, as in a normal run.
+ACK_STUCK, as in a normal run. ``QUIESCE_TIMEOUT``, ``RESET_TIMEOUT``,
+``LOG_STALL_LIMIT`` and ``RERUN_LIMIT`` are read live. A write acts on runs
+and recoveries in progress within one round trip of its ``PREADY``, and an
+open wait expires once its count reaches the new value.
 
 The expiry is registered before its end is formed, so the end leaves the
 sequencer in the cycle after the expiry, which is cycle t of `Run ends
@@ -1009,7 +1033,7 @@ QUIESCE_TIMEOUT ``quiesce_req`` rises in cycle 100,    64  163    170
                 ``quiesce_ack`` never rises
 ACK_STUCK       ``quiesce_req`` falls at release in    64  163    170
                 cycle 100, ``quiesce_ack`` stays high
-ACK_STUCK       ``quiesce_ack`` high before the        64  161    169
+ACK_STUCK       ``quiesce_ack`` high before the        64  162    169
                 request, which would show in cycle 100
 RESET_TIMEOUT   ``reset_req`` rises in cycle 100,      60  159    166
                 ``reset_done`` never rises
@@ -1033,8 +1057,8 @@ request                         faulted
 release
 =============================== ==================== ===========================
 
-"Held" means ``clamp``, ``quiesce_req`` and ``reset_req`` keep their values
-and the partition stays out of service. A faulted partition leaves that state
+"Held" means every partition output keeps its value and the partition stays
+out of service. A faulted partition leaves that state
 only by ``CMD_RECOVER`` or ``por_n``. ``CMD_RECOVER`` restarts the exit from
 the reset handshake, with its timeouts, and ends with ``sm_done``. Its result
 is RECOVERED when the exit completes, or RESET_TIMEOUT again. An abort that
@@ -1287,14 +1311,17 @@ Offset  Name             Type Fields
 ``IRQ_STATUS`` bits are set by their events and cleared by writing 1. A set
 and a clear of one bit in the same cycle leave it set. ``irq`` is high while
 any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both 1. It is registered, so
-a write to either register reaches ``irq`` in the cycle after the write's
-``PREADY``. The timer counts
+a write to either register reaches ``irq`` in the second cycle after the
+write's ``PREADY``. The timer counts
 ``clk`` cycles and restarts when a write changes ``TIMER_PERIOD``. An ``ATE_OWNER``
 write is refused while the partition it names, or the one it replaces, is
 running, whether or not its enable bit is set, and an owner that names a
-partition beyond the build's count acts as disabled. ``FAILLOG_POP`` on an
-empty log has no effect, and pops from both masters in one cycle remove two
-records. ``FAILLOG_STATUS``
+partition beyond the build's count acts as disabled. ``ATE_OWNER`` and
+``PART_COST`` are unmapped for a group or partition that the build lacks.
+While bit 31 of ``FAILLOG_INFO`` is 0, its other fields and the
+``FAILLOG_EXP_LO`` to ``FAILLOG_ACT_HI`` registers are not specified.
+``FAILLOG_POP`` on an empty log has no effect, and pops from both masters in
+one cycle remove two records. ``FAILLOG_STATUS``
 saturates its dropped count at FFFFh.
 
 Partition window at 1000h + 100h × p:
@@ -1381,12 +1408,13 @@ cases that give ``PSLVERR`` on APB, and for any TAP write once the lock is set.
 Status reports core in reset from one ``clk`` cycle after the guard freezes
 until the second ``tck`` edge after it unfreezes, and so throughout the
 internal warm reset. An update while it does completes at once with done and
-error set and busy clear, and has no effect. An access that the TAP started
-before it reported core in reset is carried out exactly once. If the core
-granted it before the guard froze, it takes effect then and its status is
-returned after the reset. Otherwise it is carried out after the reset,
-against the register state that the reset left (a table commit whose staged
-parts the reset cleared is refused with error). The core half of the
+error set and busy clear, and has no effect. An update while an access is in
+flight is ignored, also while status reports core in reset. An access that
+the TAP started before it reported core in reset is carried out exactly once.
+If the core granted it before the guard froze, it takes effect then and its
+status is returned after the reset. Otherwise it is carried out after the
+reset, against the register state that the reset left (a table commit whose
+staged parts the reset cleared is refused with error). The core half of the
 handshake is reset by ``por_n`` only, so a warm reset neither loses nor
 repeats an access that the core has granted.
 
