@@ -186,7 +186,7 @@ L, from the sequencer to ``sm_done``                      7 cycles   6 cycles
 From the slice's fabric port to ``sm_done`` (L - 2)       5 cycles   4 cycles
 Cycles t in which a leaving end is kept (L - 1)           6          5
 Last edge k of a kept end (L + 4 + S)                     13         11
-Edge at which a kept end shows (H' + T + L + 2)          H' + 17    H' + 16
+Edge at which a kept end shows (H' + T + L + 2)           H' + 17    H' + 16
 ========================================================= ========== ==========
 
 Let k be the edge, numbered as in `Warm reset`_, that ends the cycle in
