@@ -668,12 +668,20 @@ def run_coverage(args):
         f'{int((~transition_detected).sum())} transition, listed in {misses}')
 
     # Report against the targets
+    missed = 0
     for name, detected, target in (('stuck-at', stuck_detected, STUCK_TARGET),
                                    ('transition', transition_detected, TRANSITION_TARGET)):
+        if not len(detected):
+            raise RuntimeError(f'no {name} faults to measure')
         value = 100.0 * detected.sum() / len(detected)
         verdict = 'MET' if value >= target else 'MISS'
+        missed += verdict == 'MISS'
         log(f'{verdict}: {name} coverage {value:.2f}% of {len(detected)} faults '
             f'(target {target:.0f}%)')
+    if missed:
+        log(f'FAIL: {missed} of 2 coverage targets missed')
+        return 1
+    log('PASS: stuck-at and transition coverage targets met')
     return 0
 
 
