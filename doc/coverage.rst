@@ -83,7 +83,10 @@ fails on the following.
   test-point and clock-gate enable.
 * A functional cover point that the top-level runs never hit. The
   ``abort_seq`` bins also count from the slice runs (see below).
-* An exclusion line without a reason.
+* An exclusion without a reason, or a ``line`` or ``expr`` exclusion whose
+  pattern does not match exactly one place in its file or whose lines hold
+  no point in the data.
+* An excluded line or expression point that a run reached.
 
 FSM arcs and expressions are printed with every unhit arc listed, but they
 have no target. Expression figures come from the unit and slice runs only,
@@ -238,13 +241,37 @@ runs five to ten times slower.
 Exclusions
 ----------
 
-``dv/coverage/exclusions.txt`` holds one exclusion per line: the kind, the
-point and the reason. Kinds are ``line`` and ``expr`` (``file:line``),
-``toggle`` (``build:port[bit]:rise`` or ``fall``, with wildcards), ``fsm_state``
-(``file:STATE``) and ``fsm_arc`` (``file:FROM->TO``). The report prints the
-number of exclusions and any that matched nothing. Only logic that cannot be
-reached, such as a default arm of a full ``case`` or a tie-off of the small
-build, is excluded. Reachable logic gets a test instead.
+Only logic that cannot be reached is excluded, such as the default arm of a
+``case`` that names every state its register can take. Reachable logic gets
+a test instead. ``dv/coverage/exclusions.txt`` holds one exclusion per line,
+each with its kind, its point and the reason.
+
+A ``line`` or ``expr`` exclusion names its point by the source text rather
+than by a line number. The point is the file and a Python regular expression
+between slashes, which ends at the first slash followed by a space. The
+expression must match exactly one place in the file, and every line from
+the start to the end of that match is excluded. An exclusion therefore
+follows its text when lines are added above it, and ``make coverage`` fails
+when the text is changed or appears a second time. Take in enough text to
+make the match unique, for example the statement under a ``default``
+label::
+
+    line rtl/slice/blh_part_seq.sv /default: begin\s+state_d = SEQ_START;/ default arm of the next-state case over all 16 sequencer states
+
+Verilator places the point of a block on its first line (the label of a
+``case`` arm, or a ``for`` statement), so the match must take in that line.
+The report prints the lines on which it found each such exclusion. It fails
+when those lines hold no coverage point, and when a run reached an excluded
+point.
+
+The other kinds name their point directly: ``toggle``
+(``build:port[bit]:rise`` or ``fall``, with wildcards), ``fsm_state``
+(``file:STATE``) and ``fsm_arc`` (``file:FROM->TO``). One of these that
+matched no point is printed without failing the target.
+
+A ``line``, ``expr`` or FSM exclusion whose point starts with ``small:`` or
+``large:`` applies only when that build's data is checked alone
+(``COVERAGE_BUILDS``), for logic that only the other build can reach.
 
 Simulation cost
 ---------------

@@ -132,8 +132,8 @@ def main():
         print(f"{word} {text}" + (" (known)" if word == "MISS" else ""))
 
     def excluded(kind, name):
-        for index, (rule_kind, pattern) in enumerate(rules):
-            if rule_kind == kind and fnmatch.fnmatchcase(name, pattern):
+        for index, (rule_kind, _, covers) in enumerate(rules):
+            if rule_kind == kind and covers(name):
                 used.add(index)
                 return True
         return False
@@ -145,15 +145,31 @@ def main():
         parts = line.split(None, 2)
         if not parts or parts[0].startswith("#"):
             continue
-        if len(parts) < 3 or parts[0] not in ("line", "expr", "toggle", "fsm_state", "fsm_arc"):
-            verdict(False, f"{args.exclusions}:{number}: needs a kind, a point and a reason")
+        kind, point, reason = (parts + ["", ""])[:3]
+        build, _, rest = point.partition(":")
+        source = rest if build in ("small", "large") and kind != "toggle" else point
+        found = re.fullmatch(r"/(.+?)/\s+\S.*", reason) if kind in ("line", "expr") else None
+        if not reason or kind not in ("line", "expr", "toggle", "fsm_state", "fsm_arc") \
+                or (kind in ("line", "expr") and not found):
+            verdict(False, f"{args.exclusions}:{number}: needs a kind, a point, a /pattern/ for line and expr, and a reason")
             continue
         total += 1
-        build, _, rest = parts[1].partition(":")
-        if parts[0] == "toggle" or build not in ("small", "large"):
-            rules.append((parts[0], parts[1]))
-        elif builds == [build]:
-            rules.append((parts[0], rest))
+        covers = lambda name, glob=source: fnmatch.fnmatchcase(name, glob)
+
+        # Find the lines of a line or expr point by their text, which must match one place
+        if found:
+            text = Path(source).read_text() if Path(source).is_file() else ""
+            places = list(re.finditer(found.group(1), text, re.M))
+            if len(places) != 1:
+                verdict(False, f"{args.exclusions}:{number}: /{found.group(1)}/ matches {len(places)} places in {source}")
+                continue
+            first = text.count("\n", 0, places[0].start()) + 1
+            last = text.count("\n", 0, max(places[0].end() - 1, places[0].start())) + 1
+            covers = lambda name, lines={f"{source}:{n}" for n in range(first, last + 1)}: name in lines
+            source += f":{first}" + (f"-{last}" if last > first else "")
+            print(f"coverage: exclusion {kind} {source} found by its text")
+        if kind == "toggle" or build not in ("small", "large") or builds == [build]:
+            rules.append((kind, source, covers))
     print(f"coverage: {total} exclusions in {args.exclusions}, {len(rules)} apply to the {' and '.join(builds)} build data")
 
     # Check that every run of make test left its data, and sum the points of
@@ -185,11 +201,15 @@ def main():
                     and "abort_cg.abort_seq_cp." in point.get("h", ""):
                 functional[(point["f"], point.get("h", ""))] += point["count"]
 
-    # Sum line and expression figures per RTL unit
-    units = defaultdict(lambda: {"line": [0, 0], "expr": [0, 0]})
+    # Sum line and expression figures per RTL unit, and collect excluded points that were reached
+    units, reached = defaultdict(lambda: {"line": [0, 0], "expr": [0, 0]}), set()
     for (kind, source, line, _, comment), count in merged.items():
         group = "expr" if kind == "expr" else "line"
-        if source.startswith("rtl/") and not source.startswith("rtl/chk/") and not excluded(group, f"{source}:{line}"):
+        if not source.startswith("rtl/") or source.startswith("rtl/chk/"):
+            continue
+        if excluded(group, f"{source}:{line}"):
+            reached |= {f"{group} {source}:{line}"} if count else set()
+        else:
             units[source][group][0] += bool(count)
             units[source][group][1] += 1
             if not count:
@@ -305,9 +325,13 @@ def main():
     for source, name in checker_unhit:
         print(f"  unhit checker cover {name} in {source}")
 
-    for index, (kind, pattern) in enumerate(rules):
-        if index not in used:
-            print(f"coverage: exclusion {kind} {pattern} matched nothing")
+    for name in sorted(reached):
+        verdict(False, f"excluded point {name} was reached")
+    for index, (kind, point, _) in enumerate(rules):
+        if index not in used and kind in ("line", "expr"):
+            verdict(False, f"exclusion {kind} {point} matched no point")
+        elif index not in used:
+            print(f"coverage: exclusion {kind} {point} matched nothing")
     (out / "uncovered.txt").write_text("\n".join(uncovered) + "\n")
     print(f"coverage: {len(uncovered)} uncovered points listed in {out / 'uncovered.txt'}")
     print(f"{counts[0]} passed, {counts[1]} failed")
