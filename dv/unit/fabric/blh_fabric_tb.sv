@@ -886,6 +886,95 @@ module blh_fabric_tb;
     ate_busy   = '0;
   endtask
 
+  // Run one slice's ATE stream, then wait until every output word it sent
+  // has left on its own groups and every output credit is back
+  task automatic ate_owned_run(input int p, input int base, input int count_log2,
+                               input logic [1:0] tag, input int cycles);
+    int beats_before [G];
+    int words_before;
+    int words;
+    int stale;
+    int waited;
+    bit pending;
+
+    // Start the run on its groups
+    ate_base[p] = base;
+    ate_count_log2[p] = count_log2;
+    words_before = ate_words_out[p];
+    for (int g = 0; g < G; g++) beats_before[g] = group_beats_out[g];
+    ate_run_begin(p, tag, 8);
+    step(cycles);
+    ate_first_word_check(p, tag);
+    ate_run_end(p, 20, 1'b0, stale);
+
+    // Wait for the output words to leave at the tester's own rate
+    waited = 0;
+    do begin
+      pending = ate_out_credit[p] != int'(ATE_FIFO_DEPTH);
+      for (int g = 0; g < G; g++) pending |= group_expected[g].size() != 0;
+      if (pending) step(1);
+      waited++;
+    end while (pending && waited < DRAIN_LIMIT);
+
+    // Compare every group's beats with the words the slice sent
+    words = ate_words_out[p] - words_before;
+    if (words == 0) error($sformatf("slice %0d: run sent no output word", p));
+    if (ate_out_credit[p] != int'(ATE_FIFO_DEPTH))
+      error($sformatf(
+            "slice %0d: %0d of %0d output credits back after the run",
+            p,
+            ate_out_credit[p],
+            ATE_FIFO_DEPTH
+            ));
+    for (int g = 0; g < G; g++) begin
+      int beats;
+      int owned;
+      beats = group_beats_out[g] - beats_before[g];
+      owned = (g >= base && g < base + (1 << count_log2)) ? words : 0;
+      if (group_expected[g].size() != 0)
+        error($sformatf("group %0d: %0d output beats never left", g, group_expected[g].size()));
+      if (beats != owned)
+        error($sformatf(
+              "group %0d: %0d beats left during slice %0d's run, %0d expected", g, beats, p, owned
+              ));
+    end
+    $display("  slice %0d on groups %0d to %0d: %0d words out, %0d input beats dropped at the end",
+             p, base, base + (1 << count_log2) - 1, words, stale);
+  endtask
+
+  // Groups move between owners while an idle owner's status still shows its
+  // last group range. Slice 3 runs on four groups and keeps base 0, count 4.
+  // Group 0 then moves to slice 5, which runs on it alone, and groups 2 and 3
+  // move to slice 7, whose tester takes output beats rarely.
+  task automatic test_ate_owner_moves();
+    $display("--- ATE groups moved from an idle owner that keeps its group range");
+    reset_all();
+    group_silent = '1;
+    ate_out_on = 1;
+    ate_valid_rate = 100;
+    ate_ready_rate = 100;
+    slice_take_rate = 100;
+    slice_send_rate = 100;
+    for (int g = 0; g < 4; g++)
+      access_fabric_ate_owner[g] = '{enable: 1'b1, partition: PART_W'(3)};
+    ate_owned_run(3, 0, 2, 2'd1, 120);
+
+    access_fabric_ate_owner[0] = '{enable: 1'b1, partition: PART_W'(5)};
+    step(4);
+    ate_owned_run(5, 0, 0, 2'd2, 150);
+
+    access_fabric_ate_owner[2] = '{enable: 1'b1, partition: PART_W'(7)};
+    access_fabric_ate_owner[3] = '{enable: 1'b1, partition: PART_W'(7)};
+    step(4);
+    ate_ready_rate = 5;
+    ate_owned_run(7, 2, 1, 2'd3, 2000);
+
+    ate_in_on = 0;
+    ate_out_on = 0;
+    ate_ready_rate = 100;
+    $display("  %0d errors so far", errors);
+  endtask
+
   initial begin
     por_n = 1'b0;
     rst_n = 1'b0;
@@ -899,6 +988,8 @@ module blh_fabric_tb;
       test_ate(count_log2);
     end
     test_ate_abort();
+    if (G >= 4) test_ate_owner_moves();
+    else $display("--- ATE owner moves need four groups, the build has %0d", G);
     $display("--- reach stages: %0d slice cycles compared, %0d freeze changes", reach_checks,
              freeze_changes);
     if (reach_checks == 0 || freeze_changes == 0) error("reach stages never compared");
