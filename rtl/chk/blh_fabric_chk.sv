@@ -21,6 +21,9 @@ module blh_fabric_chk
     input logic            [NUM_PARTITIONS-1:0]               prefetch_pending,
     input logic            [NUM_PARTITIONS-1:0][CREDIT_W-1:0] ate_in_credit,
     input logic            [    NUM_GROUPS-1:0][CREDIT_W-1:0] ate_out_left,
+    input logic            [    NUM_GROUPS-1:0]               ate_out_left_take,
+    input blh_ate_owner_t  [    NUM_GROUPS-1:0]               ate_owner,
+    input logic            [NUM_PARTITIONS-1:0]               ate_out_credit,
     input logic            [    NUM_GROUPS-1:0]               ate_out_push,
     input logic            [    NUM_GROUPS-1:0]               ate_out_push_ready,
     input logic            [    NUM_GROUPS-1:0][CREDIT_W-1:0] ate_in_count,
@@ -82,6 +85,15 @@ module blh_fabric_chk
 
     ate_out_left_bounded :
     assert property (int'(ate_out_left[g]) <= int'(ATE_FIFO_DEPTH));
+
+    // A group's count drops only for a word that has left it, and only with
+    // a credit to the partition its owner register names
+    ate_out_take_has_word :
+    assert property (ate_out_left_take[g] |-> ate_out_left[g] != '0);
+
+    ate_out_take_credits_owner :
+    assert property (ate_out_left_take[g] |-> ate_owner[g].enable &&
+        ate_out_credit[ate_owner[g].partition]);
 
     // Beats queued at the end of a run's shifts or of its exit are all
     // dropped, one per cycle, and every beat taken during the exit is dropped
@@ -212,6 +224,9 @@ bind blh_fabric blh_fabric_chk fabric_chk (
     .prefetch_pending          (u_prefetch.pending_q),
     .ate_in_credit             (u_ate.in_credit_q),
     .ate_out_left              (u_ate.out_left_q),
+    .ate_out_left_take         (u_ate.out_left_take),
+    .ate_owner                 (access_fabric_ate_owner_q),
+    .ate_out_credit            (ate_out_credit),
     .ate_out_push              (u_ate.out_push),
     .ate_out_push_ready        (u_ate.out_push_ready),
     .ate_in_count              (u_ate.in_count),

@@ -28,6 +28,7 @@ module blh_fabric_ate
 
   logic [NUM_PARTITIONS-1:0][NUM_GROUPS-1:0] slice_owned;
   logic [NUM_PARTITIONS-1:0][NUM_GROUPS-1:0] slice_named;
+  logic [NUM_PARTITIONS-1:0][NUM_GROUPS-1:0] slice_member;
   logic [NUM_PARTITIONS-1:0] slice_claim_ok;
   logic [NUM_PARTITIONS-1:0] slice_heads_ready;
   logic [NUM_PARTITIONS-1:0] slice_heads_live;
@@ -58,7 +59,7 @@ module blh_fabric_ate
   logic [NUM_GROUPS-1:0] out_pop;
   logic [NUM_GROUPS-1:0][CREDIT_W-1:0] out_left_q;
   logic [NUM_GROUPS-1:0] out_left_any;
-  logic [NUM_GROUPS-1:0] leader_credit;
+  logic [NUM_PARTITIONS-1:0] slice_out_credit;
   logic [NUM_GROUPS-1:0] out_left_take;
 
   logic [NUM_GROUPS-1:0][CREDIT_W-1:0] in_count;
@@ -84,6 +85,7 @@ module blh_fabric_ate
             (offset < (SPAN_W'(1) << slice_fabric_status[p].ate_group_count_log2));
         slice_named[p][g] = access_fabric_ate_owner[g].enable &&
             (access_fabric_ate_owner[g].partition == PART_W'(p));
+        slice_member[p][g] = slice_owned[p][g] && slice_named[p][g];
       end
       slice_claim_ok[p] = (slice_owned[p] != '0) && ((slice_owned[p] & ~slice_named[p]) == '0);
       slice_heads_ready[p] = (slice_owned[p] & ~in_pop_valid) == '0;
@@ -249,34 +251,23 @@ module blh_fabric_ate
     assign out_left_any[g] = out_left_q[g] != '0;
   end
 
-  // Credit a word once it has left every group of its owner. The owner's
-  // base group decides, and every owned group then drops one count.
+  // Credit a word once it has left every group of its owner. A group counts
+  // for a slice only while its owner register names that slice, because an
+  // idle slice's status keeps the group range of its last run after some of
+  // those groups have moved to other partitions.
   always_comb begin
-    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-      logic [PART_W-1:0] owner;
-      owner = access_fabric_ate_owner[g].partition;
-      leader_credit[g] = access_fabric_ate_owner[g].enable && slice_owned[owner][g] &&
-          (GROUP_IDX_W'(g) == slice_fabric_status[owner].ate_group_base) &&
-          ((slice_owned[owner] & ~out_left_any) == '0);
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      slice_out_credit[p] = (slice_member[p] != '0) && ((slice_member[p] & ~out_left_any) == '0);
     end
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-      logic [PART_W-1:0] owner;
-      owner = access_fabric_ate_owner[g].partition;
       out_left_take[g] = 1'b0;
-      for (int unsigned leader = 0; leader < NUM_GROUPS; leader++) begin
-        if (leader_credit[leader] &&
-            (GROUP_IDX_W'(leader) == slice_fabric_status[owner].ate_group_base)) begin
-          out_left_take[g] = access_fabric_ate_owner[g].enable && slice_owned[owner][g];
-        end
-      end
-    end
-    fabric_slice_ate_out_credit = '0;
-    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-      if (leader_credit[g]) begin
-        fabric_slice_ate_out_credit[access_fabric_ate_owner[g].partition] = 1'b1;
+      for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+        out_left_take[g] = out_left_take[g] || (slice_member[p][g] && slice_out_credit[p]);
       end
     end
   end
+
+  assign fabric_slice_ate_out_credit = slice_out_credit;
 
   assign unused_counts = ^{out_count, out_push_ready};
 
