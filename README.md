@@ -199,9 +199,10 @@ port gained a boundary flop, and by up to 3 more with the reach stages and
 the fabric's port flops. All figures in this table come from the `.ci/run`
 of this release. Fault coverage counts every line of the
 synthesized netlist as a fault site, uncollapsed, and the undetected faults
-are written to a list under `build/sample/`. With the test points off,
-transition coverage of the small sample is 55.45%, so the test points are
-what meet that target.
+are written to a list under `build/sample/`. The target fails when either
+figure is below its target. With the test points off (the flow script's
+`--tp-en 00`), the small sample reaches 91.27% stuck-at and 57.16%
+transition coverage, so the test points are what meet that target.
 
 ### Formal proofs
 
@@ -278,7 +279,10 @@ coverage (the top-level builds without expression coverage), and
 Verilator 5.052 records no FSM coverage here, so state and arc coverage come
 from covergroups bound to the ten state registers, and the top-level port
 toggles come from a testbench monitor (`doc/coverage.rst`). Every exclusion
-is a line with its reason in `dv/coverage/exclusions.txt`.
+is a row with its reason in `dv/coverage/exclusions.txt`. A line or
+expression exclusion names its source text, not a line number, and `make
+coverage` fails when that text is not found exactly once, holds no coverage
+point, or was reached by a test.
 
 The figures below are from the `.ci/run` of this release (`make coverage`,
 52 checks passed, 0 failed), with the data of both builds merged.
@@ -632,8 +636,7 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
   responses actually seen.
 - The top-level builds record no expression coverage, which was two thirds
   of the coverage cost, so expression figures come from the unit and slice
-  tests only. Coverage exclusions are pinned to line numbers and must be
-  moved when the RTL around them changes.
+  tests only.
 - `blh_clk_ctrl.sv` is at about 600 lines of logic, the split guideline, and
   `dv/gls/blh_gls_tb.v` is about 1,200 lines in one file.
 - Verilator's `unroll_disable` metacomment, placed on the generic partition
