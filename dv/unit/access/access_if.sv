@@ -60,5 +60,7 @@ interface access_if;
   logic probe_req_first;
   logic probe_apb_grant;
   logic probe_tap_grant;
+  logic probe_tap_req;
+  logic probe_tap_ack;
 
 endinterface

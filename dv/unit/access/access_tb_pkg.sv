@@ -683,6 +683,17 @@ package access_tb_pkg;
       clock(0, 0, unused_tdo);
     endtask
 
+    // Shift out the captured status from Shift-DR with op 0, back to Run-Test/Idle
+    task automatic regacc_shift_status(output bit [49:0] status);
+      bit tdo;
+      for (int index = 0; index < 50; index++) begin
+        clock(index == 49, 1'b0, tdo);
+        status[index] = tdo;
+      end
+      clock(1, 0, tdo);
+      clock(0, 0, tdo);
+    endtask
+
     // Start one register access, Update-DR sends it
     task automatic regacc_update(bit [1:0] op, bit [15:0] addr, bit [31:0] data,
                                  output bit [49:0] status);
@@ -1227,10 +1238,18 @@ package access_tb_pkg;
       vif.tck = 0;
       vif.tms = 1;
       vif.tdi = 0;
+      vif.guard_freeze = 1;
+
+      // Give every reset a falling edge, because a reset that is low from
+      // time zero has none and leaves the asynchronously reset flops at their
+      // random start values until their clock runs. tck stays stopped.
+      vif.trst_n = 1;
+      vif.por_n = 1;
+      vif.rst_n = 1;
+      #1ps;
       vif.trst_n = 0;
       vif.por_n = 0;
       vif.rst_n = 0;
-      vif.guard_freeze = 1;
       vif.sched_access_snap_req = '0;
       vif.fabric_access_table_req = '0;
       randomize_status();
@@ -2208,8 +2227,9 @@ package access_tb_pkg;
       vif.guard_freeze = 0;
       tap.idle(4);
       tap.dr_scan(64'h0, 50, shifted);
-      check(shifted[3:0] == 4'b0111, $sformatf(
-            "TAP update refused in warm reset: status %b after the reset", shifted[3:0]));
+      check(shifted[3:0] == 4'b0011, $sformatf(
+            "TAP update refused in warm reset: status %b after the reset, expected done and error",
+            shifted[3:0]));
       apb_read_checked(A_HOLD_LIMIT, "TAP write refused in warm reset");
       tap_write_checked(A_HOLD_LIMIT, 32'h0BAD_F00D, "first TAP write after the warm reset");
       apb_read_checked(A_HOLD_LIMIT, "first TAP write after the warm reset");
@@ -2263,8 +2283,8 @@ package access_tb_pkg;
       tap.idle(4);
       tap.dr_scan(64'h0, 50, shifted);
       $display("[access] status of the write sent on the second edge: %b", shifted[3:0]);
-      check(shifted[3:0] == 4'b0111, $sformatf(
-            "TAP write on the second tck edge after the unfreeze: status %b, expected refused with core in reset",
+      check(shifted[3:0] == 4'b0011, $sformatf(
+            "TAP write on the second tck edge after the unfreeze: status %b, expected refused with core in reset clear",
             shifted[3:0]));
       apb_read_checked(A_HOLD_LIMIT, "TAP write on the second tck edge after the unfreeze");
       tap_write_checked(A_HOLD_LIMIT, 32'h2468_ACE0, "next TAP write after the unfreeze");
@@ -2311,6 +2331,157 @@ package access_tb_pkg;
       vif.guard_freeze = 0;
       tap.ir_scan(4'b1000, captured);
       tap_read_checked(A_LOCK, "TAP read after por_n");
+    endtask
+
+    // Status after an update refused in a long warm reset. The capture falls on
+    // tck edge 1 to 4 after the thaw, with tck stopped over the thaw.
+    task automatic test_tap_refused_thaw();
+      bit [63:0] shifted;
+      bit [49:0] status;
+      bit [3:0] captured;
+      bit [3:0] expected;
+      longint reset_cycle;
+      longint thaw_cycle;
+      time saved_half_period;
+      bit unused_tdo;
+      $display("[access] status of an update refused in a long warm reset, after the thaw");
+      saved_half_period = tap.half_period;
+      tap.half_period   = 12ns;
+      tap.ir_scan(4'b1000, captured);
+      tap_write_checked(A_HOLD_LIMIT, 32'h0000_00A5, "before the long warm reset");
+      for (int capture_edge = 1; capture_edge <= 4; capture_edge++) begin
+
+        // Hold the core in reset for 2,000 cycles and send a write in it
+        vif.guard_freeze = 1;
+        repeat (FREEZE_TO_RESET) @(negedge vif.clk);
+        vif.rst_n   = 0;
+        reset_cycle = cycle;
+        model.warm_reset();
+        tap.idle(2);
+        tap.regacc_update(2'd2, A_HOLD_LIMIT, 32'h5A5A_0000 | capture_edge, status);
+        tap.dr_scan(64'h0, 50, shifted);
+        check(shifted[3:0] == 4'b0111, $sformatf(
+              "update in a long warm reset: status %b, expected done, error and core in reset",
+              shifted[3:0]
+              ));
+
+        // Park the TAP so that the capture falls on the chosen edge
+        if (capture_edge <= 2) tap.clock(1, 0, unused_tdo);
+        if (capture_edge == 1) tap.clock(0, 0, unused_tdo);
+        while (cycle - reset_cycle < 2000) @(negedge vif.clk);
+        vif.rst_n = 1;
+        repeat (RESET_TO_THAW) @(negedge vif.clk);
+        vif.guard_freeze = 0;
+        thaw_cycle = cycle;
+        repeat (4) @(negedge vif.clk);
+
+        // Capture on the chosen edge, then shift with op 0
+        if (capture_edge >= 3) begin
+          tap.idle(capture_edge - 3);
+          tap.clock(1, 0, unused_tdo);
+        end
+        if (capture_edge >= 2) tap.clock(0, 0, unused_tdo);
+        tap.clock(0, 0, unused_tdo);
+        tap.regacc_shift_status(status);
+        expected = (capture_edge <= 2) ? 4'b0111 : 4'b0011;
+        $display("[access] capture on tck edge %0d after the thaw: status %b", capture_edge,
+                 status[3:0]);
+        check(status[3:0] == expected, $sformatf(
+              "capture on tck edge %0d after the thaw: status %b, expected %b",
+              capture_edge,
+              status[3:0],
+              expected
+              ));
+
+        // Later scans still show the refused access, with the core out of reset
+        for (int scan = 0; scan < 3; scan++) begin
+          tap.idle(20 + 40 * scan);
+          tap.dr_scan(64'h0, 50, shifted);
+          check(shifted[3:0] == 4'b0011, $sformatf(
+                "scan %0d cycles after the thaw: status %b, expected done and error",
+                cycle - thaw_cycle,
+                shifted[3:0]
+                ));
+        end
+        apb_read_checked(A_HOLD_LIMIT, "write refused in a long warm reset");
+      end
+
+      // The next write lands with a clean status
+      tap.regacc_update(2'd2, A_HOLD_LIMIT, 32'h0000_C3C3, status);
+      tap.regacc_wait(status);
+      check(status[3:0] == 4'b0001, $sformatf(
+            "write after the refused one: status %b, expected done only", status[3:0]));
+      void'(model.write(MASTER_TAP, A_HOLD_LIMIT, 32'h0000_C3C3, 4'hF));
+      apb_read_checked(A_HOLD_LIMIT, "write after the refused one");
+      tap.half_period = saved_half_period;
+    endtask
+
+    // Read ID and write from the first tck edges after a reset of the TAP
+    task automatic tap_first_accesses(bit [31:0] data, string label);
+      bit [31:0] read_data;
+      bit [3:0] captured;
+      bit error;
+      bit done;
+      tap.reset_logic();
+      tap.ir_scan(4'b1000, captured);
+      tap.read(A_ID, read_data, error, done);
+      check(done && !error && read_data == ID_VALUE, $sformatf(
+            "%s: TAP read of ID done %0d error %0d data %h, expected %h",
+            label,
+            done,
+            error,
+            read_data,
+            ID_VALUE
+            ));
+      apb_read_checked(A_TIMER_PERIOD, label);
+      tap_write_checked(A_TIMER_PERIOD, data, label);
+      apb_read_checked(A_TIMER_PERIOD, label);
+    endtask
+
+    // por_n of 1 to 10 cycles while a TAP write waits for its acknowledge,
+    // tck stopped. At the Access ports the core reset and the freeze come
+    // with it, as the reset controller gives them.
+    task automatic test_tap_por_in_flight();
+      bit [49:0] status;
+      bit [3:0] captured;
+      string label;
+      $display("[access] por_n of 1 to 10 cycles with a TAP write in flight and tck stopped");
+      for (int por_cycles = 1; por_cycles <= 10; por_cycles++) begin
+        label = $sformatf("por_n of %0d cycles", por_cycles);
+        tap.ir_scan(4'b1000, captured);
+
+        // Send a write and clock once more in Run-Test/Idle with the request up
+        tap.regacc_update(2'd2, A_TIMER_PERIOD, 32'h0000_1000 + por_cycles, status);
+        tap.idle(1);
+        check(vif.probe_tap_req && !vif.probe_tap_ack, $sformatf(
+              "%s: request not waiting at the last tck edge", label));
+
+        // Pulse por_n with tck stopped
+        repeat (3) @(negedge vif.clk);
+        vif.guard_freeze = 1;
+        vif.por_n = 0;
+        vif.rst_n = 0;
+        model.warm_reset();
+        repeat (por_cycles) @(negedge vif.clk);
+        vif.por_n = 1;
+        @(negedge vif.clk);
+        vif.rst_n = 1;
+
+        // Restart tck while the freeze runs out
+        fork
+          begin
+            repeat (RESET_TO_THAW) @(negedge vif.clk);
+            vif.guard_freeze = 0;
+          end
+          tap_first_accesses(32'h0000_2000 + por_cycles, label);
+        join
+      end
+    endtask
+
+    // Power-up with tck stopped, then a read and a write from its first edges
+    task automatic test_tap_power_up();
+      $display("[access] TAP accesses from the first tck edges after power-up");
+      tap_first_accesses(32'h0000_3000, "first tck edges after power-up");
     endtask
 
     // Send a TAP write and start a warm reset a set number of cycles after
@@ -2780,6 +2951,14 @@ package access_tb_pkg;
         monitor();
       join_none
       initial_reset();
+
+      // Power-up alone, run for many start states
+      if ($test$plusargs("power_up_only")) begin
+        test_tap_power_up();
+        report_result();
+        return;
+      end
+
       test_reset_values();
       test_random_apb(1500);
       test_tap_basic();
@@ -2802,9 +2981,15 @@ package access_tb_pkg;
       test_tap_warm_reset_edge();
       test_tap_unfreeze_edges();
       test_tap_por();
+      test_tap_refused_thaw();
+      test_tap_por_in_flight();
       test_tap_warm_reset_sweep(48);
       test_random_apb(500);
       test_lock();
+      report_result();
+    endtask
+
+    task automatic report_result();
       repeat (10) @(negedge vif.clk);
       $display("[access] %0d checks, %0d errors", checks, errors);
       if (errors == 0 && checks > 0) begin

@@ -62,6 +62,8 @@ module tb_access;
   assign vif.probe_req_first = dut.u_bridge.u_req_sync.sync_q[0];
   assign vif.probe_apb_grant = dut.u_regfile.apb_grant;
   assign vif.probe_tap_grant = dut.u_regfile.tap_grant;
+  assign vif.probe_tap_req   = dut.u_bridge.req_q;
+  assign vif.probe_tap_ack   = dut.u_bridge.ack_tck;
 
   initial begin
     access_env   env;
