@@ -41,7 +41,6 @@ module blh_tap_bridge
   logic refuse;
   logic complete;
   logic done_q;
-  logic refused_q;
   logic error_q;
   logic [DATA_W-1:0] rdata_q;
   logic req_write_q;
@@ -88,8 +87,7 @@ module blh_tap_bridge
       .sync_out(ack_tck)
   );
 
-  // Start, refuse or ignore an update. A refused access keeps core in reset
-  // in its status after the core returns, so its error stays explained.
+  // Start, refuse or ignore an update
   assign busy = req_q || ack_tck;
   assign update_valid = regacc_update && !busy &&
       (regacc_shift[REGACC_OP_W-1:0] == REGACC_READ ||
@@ -111,19 +109,16 @@ module blh_tap_bridge
   // Report the last access
   always_ff @(posedge tck or negedge tck_rst_n) begin
     if (!tck_rst_n) begin
-      done_q    <= 1'b0;
-      error_q   <= 1'b0;
-      refused_q <= 1'b0;
-      rdata_q   <= '0;
+      done_q  <= 1'b0;
+      error_q <= 1'b0;
+      rdata_q <= '0;
     end else begin
       if (start) begin
-        done_q    <= 1'b0;
-        error_q   <= 1'b0;
-        refused_q <= 1'b0;
+        done_q  <= 1'b0;
+        error_q <= 1'b0;
       end else if (refuse) begin
-        done_q    <= 1'b1;
-        error_q   <= 1'b1;
-        refused_q <= 1'b1;
+        done_q  <= 1'b1;
+        error_q <= 1'b1;
       end else if (complete) begin
         done_q  <= 1'b1;
         error_q <= rsp_error_q;
@@ -144,11 +139,13 @@ module blh_tap_bridge
     end
   end
 
+  // Report core in reset from the live view, so it clears after the thaw
+  // while done and error still show a refused access
   always_comb begin
     regacc_status = '0;
     regacc_status[0] = done_q;
     regacc_status[1] = error_q;
-    regacc_status[2] = !core_active_tck || refused_q;
+    regacc_status[2] = !core_active_tck;
     regacc_status[3] = busy;
     regacc_status[REGACC_DATA_LSB+:DATA_W] = rdata_q;
   end

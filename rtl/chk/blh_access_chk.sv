@@ -470,8 +470,7 @@ module blh_access_chk
   // Refuse an update at once while the core is in reset
   bridge_refused_in_core_reset :
   assert property (@(posedge tck) disable iff (tck_reset_active)
-      bridge_update && !bridge_core_active_tck |=>
-      !bridge_req && bridge_done && bridge_error && bridge_status_core_reset);
+      bridge_update && !bridge_core_active_tck |=> !bridge_req && bridge_done && bridge_error);
 
   bridge_no_start_in_core_reset :
   assert property (@(posedge tck) disable iff (tck_reset_active) $rose(
@@ -479,6 +478,11 @@ module blh_access_chk
   ) |-> $past(
       bridge_core_active_tck
   ));
+
+  // Core in reset follows the TCK view of the core, whatever the last access
+  bridge_status_core_reset_live :
+  assert property (@(posedge tck) disable iff (tck_reset_active)
+      bridge_status_core_reset == !bridge_core_active_tck);
 
   // Start the reset checks below at a seen assertion and hold them through it.
   // A reset that is low from time zero has no edge in simulation, so the
