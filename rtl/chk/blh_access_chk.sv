@@ -88,6 +88,7 @@ module blh_access_chk
   logic reset_active;
   logic tck_reset_active;
   logic tap_reset_view;
+  logic tck_history_q;
   logic apb_window_hit;
   logic tap_window_hit;
   logic apb_merge;
@@ -441,27 +442,40 @@ module blh_access_chk
       fabric_access_table_req.entry
   ));
 
+  // Mark the tck edges that follow another edge of the same TCK reset period.
+  // tck may stop over a reset, so a check that looks back from the first edge
+  // after it would compare with a sample taken before the reset.
+  always_ff @(posedge tck or negedge tck_rst_n) begin
+    if (!tck_rst_n) begin
+      tck_history_q <= 1'b0;
+    end else begin
+      tck_history_q <= 1'b1;
+    end
+  end
+
   // Four-phase rules on the TCK side
   bridge_req_rises_after_idle :
-  assert property (@(posedge tck) disable iff (tck_reset_active) $rose(
+  assert property (@(posedge tck) disable iff (tck_reset_active) tck_history_q && $rose(
       bridge_req
   ) |-> !$past(
       bridge_ack_tck
   ));
 
   bridge_req_held_until_ack :
-  assert property (@(posedge tck) disable iff (tck_reset_active)
-      bridge_req && !bridge_ack_tck |=> bridge_req);
+  assert property (@(posedge tck) disable iff (tck_reset_active) tck_history_q && $past(
+      bridge_req && !bridge_ack_tck
+  ) |-> bridge_req);
 
   bridge_req_falls_on_ack :
-  assert property (@(posedge tck) disable iff (tck_reset_active) $fell(
+  assert property (@(posedge tck) disable iff (tck_reset_active) tck_history_q && $fell(
       bridge_req
   ) |-> $past(
       bridge_ack_tck
   ));
 
   bridge_request_data_stable :
-  assert property (@(posedge tck) disable iff (tck_reset_active) bridge_req && $past(
+  assert property (@(posedge tck) disable iff (tck_reset_active)
+      tck_history_q && bridge_req && $past(
       bridge_req
   ) |-> $stable(
       bridge_request_data
@@ -469,11 +483,12 @@ module blh_access_chk
 
   // Refuse an update at once while the core is in reset
   bridge_refused_in_core_reset :
-  assert property (@(posedge tck) disable iff (tck_reset_active)
-      bridge_update && !bridge_core_active_tck |=> !bridge_req && bridge_done && bridge_error);
+  assert property (@(posedge tck) disable iff (tck_reset_active) tck_history_q && $past(
+      bridge_update && !bridge_core_active_tck
+  ) |-> !bridge_req && bridge_done && bridge_error);
 
   bridge_no_start_in_core_reset :
-  assert property (@(posedge tck) disable iff (tck_reset_active) $rose(
+  assert property (@(posedge tck) disable iff (tck_reset_active) tck_history_q && $rose(
       bridge_req
   ) |-> $past(
       bridge_core_active_tck
