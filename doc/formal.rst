@@ -155,7 +155,10 @@ but ``abort_slice prove``. That run took 535 s of wall time and 16.2 minutes
 of processor time while other jobs loaded the machine. ``abort_slice`` was
 then run again alone with ``FORMAL_HARNESS=abort_slice``, after its kept-end
 property was made to count a run started after the end left as a run of its
-own, and passed. Its times below are from that run.
+own, and passed. Its times below are from that run. The ``tap_bridge``
+status properties were added after the full run, and both of its tasks
+passed again alone (``FORMAL_HARNESS=tap_bridge``), the proof at depth 24 in
+2 s and the cover task with all 4 covers reached in 5 s.
 
 ================ =========== ===== ====== ========
 Harness          Task        Depth Result Time
@@ -490,7 +493,9 @@ last run of ``make formal``.
      - ``apb``
    * - Every TAP update gives exactly one core access with its own
        contents, including one cut by ``trst_n``, and done follows the
-       core's access
+       core's access. Core in reset clears in the status by the second
+       ``tck`` edge after the TCK view of the core returns, and a refused
+       update keeps done and error, with busy clear, until the next start
      - ``blh_tap_bridge`` with ``blh_reset_ctrl``, the freeze staged as
        Access takes it, large build, ``tck`` at most a quarter of ``clk`` or
        stopped
@@ -582,6 +587,13 @@ reset fails them.
        contents with the first copy) and ``no_recovery_after_resend``. The
        checker follows the ends across the warm reset on ``por_n``, and
        counts a recovery or a start as a later run, as the proof does.
+   * - TAP handshake and status
+     - ``blh_access_chk``
+     - ``bridge_access_once``, the four-phase rules ``bridge_req_*`` and
+       ``bridge_ack_*``, ``bridge_refused_in_core_reset``,
+       ``bridge_error_held`` and ``bridge_status_core_reset_live``. Because
+       ``tck`` may stop over a reset, the checks on ``tck`` that look back
+       to an earlier edge start at the second edge after every TCK reset.
    * - Window RAM port
      - ``blh_access_chk``
      - ``window_idle_in_freeze``, ``window_merge_follows_read``,

@@ -494,6 +494,12 @@ module blh_access_chk
       bridge_core_active_tck
   ));
 
+  // A refused or failed access keeps done and error until the next start
+  bridge_error_held :
+  assert property (@(posedge tck) disable iff (tck_reset_active) tck_history_q && $past(
+      bridge_done && bridge_error && !(bridge_update && bridge_core_active_tck)
+  ) |-> bridge_done && bridge_error);
+
   // Core in reset follows the TCK view of the core, whatever the last access
   bridge_status_core_reset_live :
   assert property (@(posedge tck) disable iff (tck_reset_active)

@@ -45,6 +45,9 @@ module blh_tap_bridge_formal
   logic reset_since_start_q;
   logic tap_reset_in_flight_q;
   logic access_guard_freeze_q;
+  logic core_view_rst_n;
+  logic [1:0] active_edges_q;
+  logic refused_last_q;
 
   `include "blh_formal_reset_ctrl.svh"
 
@@ -189,8 +192,50 @@ module blh_tap_bridge_formal
         assert (owed == 2'd0 && core_idle && !u_bridge.req_q);
         assert (!u_bridge.core_active_q && !u_bridge.core_active_tck);
       end
+      if (active_edges_q != 2'd0) begin
+        assert (u_bridge.u_core_active_sync.first_q);
+      end
+      if (active_edges_q == 2'd2) begin
+        assert (u_bridge.u_core_active_sync.last_q);
+      end
+      assert (active_edges_q != 2'd3);
       assert ((u_bridge.core_state_q == CORE_READ) == (tap_read_q != '0));
       assert (tap_read_q != 2'b11);
+    end
+  end
+
+  // Count tck edges since the TCK view of the core returned
+  assign core_view_rst_n = tck_rst_n && u_bridge.core_active_q;
+
+  always_ff @(posedge tck or negedge core_view_rst_n) begin
+    if (!core_view_rst_n) begin
+      active_edges_q <= '0;
+    end else if (active_edges_q != 2'd2) begin
+      active_edges_q <= active_edges_q + 1'b1;
+    end
+  end
+
+  // Remember that the last update was refused
+  always_ff @(posedge tck or negedge tck_rst_n) begin
+    if (!tck_rst_n) begin
+      refused_last_q <= 1'b0;
+    end else if (u_bridge.start) begin
+      refused_last_q <= 1'b0;
+    end else if (u_bridge.refuse) begin
+      refused_last_q <= 1'b1;
+    end
+  end
+
+  // Core in reset clears on the second edge whatever the last access was,
+  // and a refused update keeps done and error with busy clear
+  always_comb begin
+    if (por_n) begin
+      if (active_edges_q == 2'd2) begin
+        assert (!regacc_status[2]);
+      end
+      if (refused_last_q) begin
+        assert (regacc_status[1:0] == 2'b11 && !regacc_status[3]);
+      end
     end
   end
 
@@ -218,6 +263,7 @@ module blh_tap_bridge_formal
       cover (tap_grant && reset_since_start_q);
       cover (tap_grant && tap_reset_in_flight_q);
       cover (u_bridge.complete && !started_write_q);
+      cover (refused_last_q && active_edges_q == 2'd2);
     end
   end
 
