@@ -24,6 +24,8 @@ class blh_slice_fabric;
   int unsigned ate_out_delay_min = 1;
   int unsigned ate_out_delay_max = 6;
   int unsigned snap_gap_percent = 30;
+  // Hold every record as a full fail log does, until the slice removes it
+  bit log_full;
 
   // Table that the prefetch replies read
   blh_table_entry_t table_entries[MAX_INTERVALS];
@@ -54,6 +56,9 @@ class blh_slice_fabric;
   longint done_cycles[$];
   int unsigned prefetch_count;
   int unsigned record_dropped_cycles;
+  int unsigned held_drops;
+  int unsigned held_discards;
+  longint held_drop_cycles[$];
   int unsigned recovering_cycles;
   int unsigned faulted_cycles;
   int unsigned ate_words_sent;
@@ -64,6 +69,8 @@ class blh_slice_fabric;
   // Protocol state
   int unsigned record_credits;
   longint credit_due[$];
+  bit record_held;
+  blh_fail_record_t held_record;
   bit prefetch_outstanding;
   bit reply_pending;
   longint reply_due;
@@ -96,6 +103,7 @@ class blh_slice_fabric;
   function void reset_protocol();
     record_credits = 1;
     credit_due.delete();
+    record_held = 0;
     prefetch_outstanding = 0;
     reply_pending = 0;
     grant_pending = 0;
@@ -118,6 +126,9 @@ class blh_slice_fabric;
     done_cycles.delete();
     prefetch_count = 0;
     record_dropped_cycles = 0;
+    held_drops = 0;
+    held_discards = 0;
+    held_drop_cycles.delete();
     recovering_cycles = 0;
     faulted_cycles = 0;
     ate_words_sent = 0;
@@ -217,8 +228,27 @@ class blh_slice_fabric;
       reply_due = now + draw(table_latency_min, table_latency_max);
     end
 
-    // Take a fail record, which must come with a credit
-    if (up.record.valid) begin
+    // Remove a held record on a drop or a discard, and count only a drop
+    // that removed one
+    if (record_held && (up.status.record_dropped || up.status.record_discard)) begin
+      record_held = 0;
+      if (up.status.record_dropped) begin
+        held_drops++;
+        held_drop_cycles.push_back(now);
+      end else begin
+        held_discards++;
+      end
+      credit_due.push_back(now);
+    end
+
+    // Take a fail record, which must come with a credit. A full log holds it.
+    if (up.record.valid && log_full) begin
+      if (record_credits == 0) blh_slice_log::error("fail record sent without a credit");
+      else record_credits--;
+      if (record_held) blh_slice_log::error("fail record sent while another is held");
+      record_held = 1;
+      held_record = up.record.record;
+    end else if (up.record.valid) begin
       if (record_credits == 0) blh_slice_log::error("fail record sent without a credit");
       else record_credits--;
       records.push_back(up.record.record);
@@ -324,6 +354,17 @@ class blh_slice_fabric;
 
     vif.down = down;
     vif.snap_word = snap;
+  endfunction
+
+  // Let the log take records again, starting with a held one
+  function void release_log(longint now);
+    log_full = 0;
+    if (record_held) begin
+      record_held = 0;
+      records.push_back(held_record);
+      record_cycles.push_back(now);
+      credit_due.push_back(now);
+    end
   endfunction
 
   // Ask for a warm reset: freeze, rst_n low for some cycles, release, unfreeze

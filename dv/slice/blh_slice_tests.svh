@@ -93,6 +93,8 @@ class blh_slice_tests;
       "rerun_limit": rerun_limit_zero();
       "rerun_limit_full": rerun_limit_full();
       "ate_mask_ahead": ate_mask_ahead();
+      "rerun_limit_exit": rerun_limit_exit();
+      "log_stall_ratio": log_stall_ratio();
       default: known = 0;
     endcase
   endtask
@@ -1649,5 +1651,6 @@ class blh_slice_tests;
   `include "blh_slice_tests_entry.svh"
   `include "blh_slice_tests_recovery.svh"
   `include "blh_slice_tests_rerun.svh"
+  `include "blh_slice_tests_log.svh"
   `include "blh_slice_tests_ate.svh"
 endclass

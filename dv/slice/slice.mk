@@ -19,7 +19,7 @@ SLICE_TESTS := bist_runs divider_ratios capture_pulses masks_weights_hold dr01_d
 	overhead abort_states warm_reset_states timeouts ate_run x_source hold_boundary \
 	depth_bist depth_overhead depth_abort depth_warm_reset depth_por abort_windows hold_at_start \
 	ate_short_chains tp_en_entry recovery_status rerun_limit rerun_limit_full ate_mask_ahead abort_start_faulted \
-	recovery_aborts reset_end_sweep
+	recovery_aborts reset_end_sweep rerun_limit_exit log_stall_ratio
 SLICE_TEST ?= $(SLICE_TESTS)
 # Run in the small build only. rerun_limit_full waits out the largest rerun
 # limit, 16.8 million cycles, which takes about 20 minutes with coverage in the
