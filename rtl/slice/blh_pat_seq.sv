@@ -600,8 +600,11 @@ module blh_pat_seq
   // Engine controls and status
   assign seq_clk_ctrl.run = (state_q == PAT_NORMAL) || (state_q == PAT_NORMAL_DRAIN)
       || (state_q == PAT_RERUN_REQ) || (state_q == PAT_RERUN) || (state_q == PAT_RERUN_DRAIN);
-  assign seq_clk_ctrl.stop = (state_q == PAT_STOP) || (state_q == PAT_ABORT) || rerun_overflow
-      || abort_now;
+  // Keep the stop through the done state too. A stopped rerun then holds the
+  // port values until the partition sequencer takes the end, so scan_en falls
+  // at its exit and not a cycle before it.
+  assign seq_clk_ctrl.stop = (state_q == PAT_STOP) || (state_q == PAT_ABORT)
+      || (state_q == PAT_DONE) || rerun_overflow || abort_now;
   assign seq_clk_ctrl.hold = ctrl.hold;
   assign seq_unit_active = seq_clk_ctrl.run;
   assign seq_decomp_active = seq_clk_ctrl.run && cfg_ate;
