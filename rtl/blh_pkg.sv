@@ -476,7 +476,7 @@ package blh_pkg;
     logic idle;
     logic stopped;
     logic drained;
-    logic record_stall;
+    logic load_ready;
     logic sig_reserve;
   } blh_clk_run_status_t;
 

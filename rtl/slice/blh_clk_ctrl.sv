@@ -269,7 +269,7 @@ module blh_clk_ctrl
   assign record_ok = !(first_step && seq_clk_ctrl.record_block)
       && !(load_sig_end && !seq_clk_ctrl.record_room);
   assign step_fire = time_ok && !seq_clk_ctrl.hold && ate_ok && record_ok;
-  assign clk_seq_status.record_stall = time_ok && !seq_clk_ctrl.hold && ate_ok && !record_ok;
+  assign clk_seq_status.load_ready = first_step && time_ok && !seq_clk_ctrl.hold && ate_ok;
   assign clk_seq_status.sig_reserve = step_fire && load_sig_end;
 
   assign head_pop = (first_step && step_fire) || (seq_clk_ctrl.stop && head_valid);

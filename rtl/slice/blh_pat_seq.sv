@@ -133,7 +133,10 @@ module blh_pat_seq
   logic record_send;
   logic record_load;
   logic record_drop;
-  logic record_stalled;
+  logic record_waiting;
+  logic record_held_q;
+  logic record_expired_q;
+  logic [TIMEOUT_W-1:0] record_stall_d;
   logic [TIMEOUT_W-1:0] record_stall_q;
   logic unused_inputs;
 
@@ -538,13 +541,16 @@ module blh_pat_seq
   assign record_credit = record_credit_q || ctrl.record_credit;
   assign record_send = record_head_valid && record_credit && !record_discard;
   assign record_late = record_inflight_q && (record_wait_q == RECORD_GRACE_W'(RECORD_GRACE));
+
   // Count only cycles that wait for the record: a held load, or the pass end
   // once its last load is done. The flush is issued while earlier loads still
   // shift, so a drain state alone would count cycles in which nothing waits.
-  assign record_stalled = record_late && !rerun_pass && (clk_seq_status.record_stall
+  // A load held at an edge common to every domain keeps counting in the
+  // cycles up to the next such edge, so the limit is in cycles at any ratio.
+  assign record_waiting = record_late && !rerun_pass && (clk_seq_status.load_ready
+      || (record_held_q && !ctrl.hold)
       || ((state_q == PAT_NORMAL_DRAIN) && clk_seq_status.drained));
-  assign record_drop = record_stalled && (record_stall_q >= glb_cfg.log_stall_limit)
-      && !record_discard;
+  assign record_drop = record_waiting && record_expired_q && !record_discard;
   assign record_pop = record_send || (record_head_valid && record_discard);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -570,13 +576,37 @@ module blh_pat_seq
     end
   end
 
+  // Keep a load held for the record until it starts, the record leaves or
+  // another hold comes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      record_stall_q <= '0;
-    end else if (!record_inflight_q || record_drop) begin
-      record_stall_q <= '0;
-    end else if (record_stalled && record_stall_q != '1) begin
-      record_stall_q <= record_stall_q + 1'b1;
+      record_held_q <= 1'b0;
+    end else if (!record_late || record_drop || ctrl.hold) begin
+      record_held_q <= 1'b0;
+    end else if (clk_seq_status.load_ready) begin
+      record_held_q <= 1'b1;
+    end
+  end
+
+  // Count the held cycles. The limit is compared a cycle ahead, so the
+  // boundary is let go in the cycle of the drop without a path from the
+  // count to the load start.
+  always_comb begin
+    record_stall_d = record_stall_q;
+    if (!record_inflight_q || record_drop) begin
+      record_stall_d = '0;
+    end else if (record_waiting && !record_expired_q && record_stall_q != '1) begin
+      record_stall_d = record_stall_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_stall_q   <= '0;
+      record_expired_q <= 1'b0;
+    end else begin
+      record_stall_q   <= record_stall_d;
+      record_expired_q <= (record_stall_d >= glb_cfg.log_stall_limit);
     end
   end
 
@@ -594,7 +624,7 @@ module blh_pat_seq
   // by the queue slots that every load reserves, so the longer credit round
   // trip does not slow it
   assign pat_up_record = '{valid: record_send, record: record_head};
-  assign seq_clk_ctrl.record_block = !rerun_pass && (record_late
+  assign seq_clk_ctrl.record_block = !rerun_pass && ((record_late && !record_expired_q)
       || (record_head_valid && !record_credit));
 
   // Engine controls and status

@@ -52,7 +52,7 @@ module blh_clk_ctrl_tb;
   logic idle;
   logic stopped;
   logic drained;
-  logic record_stall;
+  logic load_ready;
   logic port_scan_en;
   logic [SE_DEPTH_MAX-1:0] cell_pipe;
   logic cell_scan_en;
@@ -149,7 +149,7 @@ module blh_clk_ctrl_tb;
   assign idle = run_status.idle;
   assign stopped = run_status.stopped;
   assign drained = run_status.drained;
-  assign record_stall = run_status.record_stall;
+  assign load_ready = run_status.load_ready;
 
   // Partition guard output register
   always_ff @(posedge clk) begin
@@ -169,7 +169,7 @@ module blh_clk_ctrl_tb;
 
   assign cell_scan_en   = (cfg_se_depth == '0) ? port_scan_en : cell_pipe[cfg_se_depth-1];
 
-  assign unused_outputs = ^{sample_interval, sample_pattern, port_tp_en, drained, record_stall};
+  assign unused_outputs = ^{sample_interval, sample_pattern, port_tp_en, drained, load_ready};
 
   initial clk = 1'b0;
   always #5 clk = !clk;
