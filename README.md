@@ -651,11 +651,24 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
   13-cycle intervals lose 1 to 2 cycles at each boundary since the reach
   stages, and many short-table runs of the large build are checked that
   way.
-- With a 1:2 or 1:4 domain, the record stall limit counts a held load only
-  in cycles that end at an edge common to every domain, so a load can wait
-  up to two or four times `LOG_STALL_LIMIT` cycles for its record, which is
-  more than the specification's "at most". `diag_log_full` runs with 1:1
-  domains only, and no test covers the ratioed case.
+- A budget hold that comes while a load waits for its record stops the
+  record stall count, and with a 1:2 or 1:4 domain the count resumes only
+  at the next edge common to every domain, so each such hold can add up to
+  three cycles to the wait. No test holds a run during a record wait.
+- The exit timing of N + 1 cycles after `part_scan_en` falls is checked by
+  the tests (`rerun_limit_exit`, `diag_rerun_limit_exit`), not by a checker
+  assertion. A rerun stopped at its limit while `scan_en` is already low in
+  a capture window has no test of its own.
+- The fabric credits an ATE output word to the partition that its group's
+  owner register names when the word leaves. A word still queued when its
+  group changes owner, or when its partition starts a run on other groups,
+  would be credited to the wrong partition or not at all. This follows from
+  reading the fabric and has not been shown by a test.
+- The TAP bridge's view of the core follows the guard's freeze by one `clk`
+  cycle at both ends. A `tck` edge that falls in the cycle of the thaw is
+  therefore not counted, and status bit 2 then clears at the third `tck`
+  edge after the thaw rather than the second. The tests start `tck` later
+  than that cycle.
 - No checker asserts that every slice's first status after a warm reset
   reaches Access before the thaw. `reset_warm_faulted` at three reach
   stages and the reset controller's unit test are what show it.
