@@ -70,6 +70,7 @@ class blh_top_tests;
         if (!handled) dispatch_depth(handled);
         if (!handled) dispatch_ate(handled);
         if (!handled) dispatch_diag(handled);
+        if (!handled) dispatch_diag_limits(handled);
         if (!handled) dispatch_results(handled);
         if (!handled) dispatch_random(handled);
         if (!handled) dispatch_reset(handled);
@@ -388,6 +389,7 @@ class blh_top_tests;
   `include "blh_top_tests_depth.svh"
   `include "blh_top_tests_ate.svh"
   `include "blh_top_tests_diag.svh"
+  `include "blh_top_tests_diag_limits.svh"
   `include "blh_top_tests_results.svh"
   `include "blh_top_tests_random.svh"
   `include "blh_top_tests_random_phases.svh"
