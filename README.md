@@ -656,7 +656,7 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
   at the next edge common to every domain, so each such hold can add up to
   three cycles to the wait. No test holds a run during a record wait.
 - The exit timing of N + 1 cycles after `part_scan_en` falls is checked by
-  the tests (`rerun_limit_exit`, `diag_rerun_limit_exit`), not by a checker
+  the tests (`rerun_limit_exit` and `diag_rerun_limit_exit`), not by a checker
   assertion. A rerun stopped at its limit while `scan_en` is already low in
   a capture window has no test of its own.
 - The fabric credits an ATE output word to the partition that its group's
