@@ -14,3 +14,8 @@ export PLACE_DENSITY = 0.60
 # inflating the cells at the pin edges and never brought the overflow below
 # 0.45 in 5,700 iterations.
 export GPL_ROUTABILITY_DRIVEN = 0
+
+# Give global routing back some of the flow's layer reduction. Its overflow
+# at the default was a few dozen edges at the pin rows, with 17% of the
+# routing resources used over the whole block.
+export ROUTING_LAYER_ADJUSTMENT = 0.10
