@@ -8,7 +8,7 @@ SHELL := /bin/bash
 TOP_TESTS_BIST := bist_e2e bist_wrong_golden bist_x_source dr01_top overhead sample_kyupy
 TOP_TESTS_CLOCK := cov_configs
 TOP_TESTS_DEPTH := depth_bist depth_overhead depth_abort depth_warm_reset depth_por sample_kyupy_depth2
-TOP_TESTS_ATE := ate_run ate_abort ate_groups ate_concurrent ate_random
+TOP_TESTS_ATE := ate_run ate_abort ate_groups ate_concurrent ate_random ate_owner_move
 TOP_TESTS_DIAG := diag_rerun diag_log_full diag_multi dr09_boundaries
 TOP_TESTS_RESULTS := result_codes fault_interval_bits fault_intervals run_end_cancels
 TOP_TESTS_RANDOM := invariants_random random_traffic_s1 random_traffic_s2 random_traffic_s3 \
@@ -19,7 +19,7 @@ TOP_TESTS_RESET := reset_por reset_warm reset_warm_faulted reset_trst reset_warm
 TOP_TESTS_ABORT := abort_sweep abort_deadline abort_reset_hold abort_reset_expiry abort_exit_sweep \
 	quiesce_timeouts
 TOP_TESTS_SCHED := request_meets source_priorities budget_held dr16_budget_spacing
-TOP_TESTS_TAP := tap_regs tap_trst_stop tap_openocd tap_pause
+TOP_TESTS_TAP := tap_regs tap_trst_stop tap_openocd tap_pause tap_refused_status tap_por_stopped
 TOP_TESTS_ACCESS := apb_tap_same_cycle access_window_same_cycle access_window_rmw_snapshot \
 	access_window_midrun access_window_warm_reset access_window_reset_values access_window_lock_rmw
 TOP_TESTS_RESET_ONCE := reset_end_once reset_end_once_faults reset_end_once_cancels reset_warm_pulses \
