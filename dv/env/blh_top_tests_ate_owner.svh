@@ -126,10 +126,11 @@ task ate_owner_move();
   run = ate_make_run(first, 0, wide_code, 1, 2, 6, 2);
   ate_owner_step(run, "step 1", 100);
 
-  // Move group 0 to the second partition, which neither owner's run blocks
+  // Move group 0 to the second partition, which neither owner's run blocks.
+  // Its 24 output words are more than the 16 words of a large-build skid buffer.
   blh_top_log::info($sformatf("step 2: group 0 moves to partition %0d", second));
   ate_owner_write(0, second, 1);
-  run = ate_make_run(second, 0, 0, 1, 2, 6, 2);
+  run = ate_make_run(second, 0, 0, 1, 3, 8, 2);
   ate_owner_step(run, "step 2", 100);
 
   // Move the last groups to the third partition and take its output slowly
