@@ -523,7 +523,7 @@ task traffic_core_reset(bit por);
       begin
         pin_update();
         pin_regacc_status(rdata, error, core_in_reset);
-        if (error != core_in_reset) blh_top_log::error("TAP error and core-in-reset disagree");
+        if (core_in_reset) blh_top_log::error("TAP status reports core in reset after the thaw");
       end
     join
     wait (freeze_watch_done);

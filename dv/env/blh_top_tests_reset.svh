@@ -224,7 +224,9 @@ task tap_traffic();
     int unsigned generation = warm_generation;
     bit quiet = !warm_active;
 
-    // Write, then read back
+    // Write, then read back. An update refused in a reset keeps its error
+    // after the thaw, while core in reset clears two tck edges after it, so
+    // an error without core in reset is wrong only while the reset lasts.
     env.tap.regacc(2'd2, REG_LOG_STALL_LIMIT, value, rdata, error, core_in_reset);
     write_done = !error;
     if (error || core_in_reset) begin
@@ -235,7 +237,7 @@ task tap_traffic();
                            error,
                            core_in_reset
                            ));
-      end else if (error && !core_in_reset) begin
+      end else if (error && !core_in_reset && warm_active) begin
         blh_top_log::error("TAP write refused in a reset without core-in-reset");
       end
     end
@@ -245,7 +247,9 @@ task tap_traffic();
     end else if (!error && rdata != value && rdata != 32'h0100) begin
       blh_top_log::error($sformatf("LOG_STALL_LIMIT %h across a reset, written %h", rdata, value));
     end
-    if (error && !core_in_reset) blh_top_log::error("TAP read refused without core-in-reset");
+    if (error && !core_in_reset && (undisturbed(generation, quiet) || warm_active)) begin
+      blh_top_log::error("TAP read refused without core-in-reset");
+    end
     tap_traffic_ops++;
   end
   tap_traffic_running = 0;
@@ -798,7 +802,7 @@ task reset_warm();
                         error,
                         core_in_reset
                         ));
-      if (error != core_in_reset) blh_top_log::error("TAP error and core-in-reset disagree");
+      if (core_in_reset) blh_top_log::error("TAP status reports core in reset after the thaw");
     end
   join
   wait (freeze_watch_done);
