@@ -523,8 +523,7 @@ task traffic_core_reset(bit por);
       begin
         pin_update();
         pin_regacc_status(rdata, error, core_in_reset);
-        // Allow error alone, which a refused update keeps after the thaw
-        if (core_in_reset && !error) blh_top_log::error("TAP core in reset without a refused update");
+        if (core_in_reset) blh_top_log::error("TAP status reports core in reset after the thaw");
       end
     join
     wait (freeze_watch_done);
