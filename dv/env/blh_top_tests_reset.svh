@@ -942,7 +942,8 @@ task reset_warm_short();
                         error,
                         core_in_reset
                         ));
-      if (error != core_in_reset) blh_top_log::error("TAP error and core-in-reset disagree");
+      // Allow error alone, which a refused update keeps after the thaw
+      if (core_in_reset && !error) blh_top_log::error("TAP core in reset without a refused update");
     end
   join
   wait (freeze_watch_done);
