@@ -219,7 +219,7 @@ of its covers. The formal build has two partitions of 32 chains of 4 flops
 | Budget, running sums, release after a trusted stopped report | scheduler, small build | proved, k-induction of length 6 |
 | Snapshot atomicity | Access, small build | proved, k-induction of length 4 |
 | APB4 rules, no access in reset, one landing per transfer across warm resets | Access with reset control, large build | proved, k-induction of length 6 |
-| One core access per TAP update, core in reset cleared by the second `tck` edge after the thaw, a refused update's done and error held | TAP bridge with reset control, large build | proved, k-induction of length 24 |
+| One core access per TAP update, core in reset cleared two `tck` edges after the core returns, a refused update's done and error held | TAP bridge with reset control, large build | proved, k-induction of length 24 |
 | FIFO order and bounds, round-robin fairness, fail-log order and drop count | `blh_fifo` (16 x 149 bits), `blh_rr_arb` (16), Diag (large build) | proved, k-induction of length 3, 2 and 4 |
 
 ### Mutants
