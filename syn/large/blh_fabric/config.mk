@@ -15,7 +15,8 @@ export PLACE_DENSITY = 0.60
 # 0.45 in 5,700 iterations.
 export GPL_ROUTABILITY_DRIVEN = 0
 
-# Give global routing back some of the flow's layer reduction. Its overflow
-# at the default was a few dozen edges at the pin rows, with 17% of the
-# routing resources used over the whole block.
-export ROUTING_LAYER_ADJUSTMENT = 0.10
+# Give global routing back some of the platform's layer reduction, which the
+# floorplan sets at 25%. At that value global routing was left with a few
+# dozen overflowing edges at the pin rows, with 17% of the routing resources
+# used over the whole block.
+export PRE_GLOBAL_ROUTE_TCL = $(BLH_BLOCK_DIR)/global_route.tcl
