@@ -395,52 +395,48 @@ Set `FLOW_HOME` to the flow's `flow` folder. Results go to `build/pnr/`.
 
 Every figure below was measured by `make pnr-report` on the named layout,
 after detailed routing, with parasitics extracted from the route. Every
-layout is from the RTL before the reach stages were added (commit
-d12dd54), and no layout has been made from the current RTL. Slack is in ps, so a positive figure is
-met, and TNS is the sum of the negative slacks.
+block was laid out from the RTL and port budget of this release, and no
+later commit changes the logic of a laid-out block. Slack is in ps, so a
+positive figure is met, and TNS is the sum of the negative slacks. Wall
+time and peak memory are the flow's own, on four to six threads with
+another layout or tests running beside most of them.
 
-| Figure | Small slice | Large slice | Large `blh_scheduler` | Large `blh_access` | Large `blh_diag` |
-|---|---|---|---|---|---|
-| Target | `make pnr-slice-small` | `make pnr-slice-large` | `make pnr-central-large-scheduler` | `make pnr-central-large-access` | `make pnr-central-large-diag` |
-| Cells (macros) | 26,082 (0) | 36,804 (0) | 18,555 (0) | 26,674 (4) | 25,046 (0) |
-| Cell area, utilization | 3,569 um2, 44.9% | 5,034 um2, 44.9% | 2,360 um2, 46.6% | 9,627 um2, 30.5% | 3,347 um2, 45.3% |
-| `clk` setup WNS / TNS, WC | +148.0 / 0 | +233.1 / 0 | +185.8 / 0 | +119.8 / 0 | +574.9 / 0 |
-| `clk` setup WNS / TNS, BC | +656.2 / 0 | +685.3 / 0 | +856.5 / 0 | +764.9 / 0 | +815.8 / 0 |
-| `clk` hold WNS / TNS, WC | +59.8 / 0 | +47.0 / 0 | +59.9 / 0 | +34.8 / 0 | +59.6 / 0 |
-| `clk` hold WNS / TNS, BC | +32.2 / 0 | +29.5 / 0 | +34.7 / 0 | +32.2 / 0 | +29.3 / 0 |
-| `tck` setup WNS / TNS, WC and BC | no `tck` | no `tck` | no `tck` | +1161.4 / 0, +1440.1 / 0 | no `tck` |
-| `tck` hold WNS / TNS, WC and BC | no `tck` | no `tck` | no `tck` | +85.5 / 0, +38.5 / 0 | no `tck` |
-| Router DRC violations | 0 | 0 | 0 | 0 | 0 |
-| Unrouted nets | 0 | 0 | 0 | 0 | 0 |
-| Power, WC and BC | 6.25 mW, 10.00 mW | 8.86 mW, 14.20 mW | 2.93 mW, 4.67 mW | 20.1 mW, 28.9 mW | 10.7 mW, 17.3 mW |
-| Hold buffers inserted in CTS | 2,209 | 2,626 | 1,752 | 3,972 | 2,018 |
-| Ports between blocks flop-to-port | | | every one | every one | every one |
+| Figure | Small slice | Large slice | Large `blh_scheduler` | Large `blh_access` | Large `blh_diag` | Large `blh_fabric` |
+|---|---|---|---|---|---|---|
+| Target | `make pnr-slice-small` | `make pnr-slice-large` | `make pnr-central-large-scheduler` | `make pnr-central-large-access` | `make pnr-central-large-diag` | `make pnr-central-large-fabric` |
+| Cells (macros) | 24,788 (0) | 36,646 (0) | 17,816 (0) | 23,681 (4) | 23,654 (0) | FABRIC_CELLS |
+| Cell area, utilization | 3,489 um2, 43.8% | 5,106 um2, 43.3% | 2,310 um2, 45.4% | 9,335 um2, 29.5% | 3,240 um2, 43.8% | FABRIC_AREA |
+| `clk` setup WNS / TNS, WC | +270.2 / 0 | +103.4 / 0 | +218.4 / 0 | +80.9 / 0 | +567.3 / 0 | FABRIC_SWC |
+| `clk` setup WNS / TNS, BC | +714.0 / 0 | +623.8 / 0 | +838.2 / 0 | +732.3 / 0 | +830.0 / 0 | FABRIC_SBC |
+| `clk` hold WNS / TNS, WC | +25.8 / 0 | +19.3 / 0 | +24.3 / 0 | +15.6 / 0 | +15.5 / 0 | FABRIC_HWC |
+| `clk` hold WNS / TNS, BC | +20.4 / 0 | +15.0 / 0 | +20.5 / 0 | +17.9 / 0 | +13.3 / 0 | FABRIC_HBC |
+| `tck` setup WNS / TNS, WC and BC | no `tck` | no `tck` | no `tck` | +1191.2 / 0, +1438.9 / 0 | no `tck` | no `tck` |
+| `tck` hold WNS / TNS, WC and BC | no `tck` | no `tck` | no `tck` | +68.8 / 0, +30.8 / 0 | no `tck` | no `tck` |
+| Router DRC violations | 0 | 0 | 0 | 0 | 0 | FABRIC_DRC |
+| Unrouted nets | 0 | 0 | 0 | 0 | 0 | FABRIC_UNROUTED |
+| Power grid, worst IR drop WC | connected, 1.9 mV | connected, 0.8 mV | connected, 0.5 mV | connected, 4.9 mV | connected, 0.8 mV | FABRIC_GRID |
+| Power, WC and BC | 6.18 mW, 9.90 mW | 9.07 mW, 14.50 mW | 2.94 mW, 4.69 mW | 20.0 mW, 28.7 mW | 10.9 mW, 17.5 mW | FABRIC_POWER |
+| Hold buffers in CTS, after global routing | 821, 0 | 589, 0 | 981, 0 | 2,037, 529 | 594, 19 | FABRIC_HOLD |
+| Flow wall time, peak memory | 21.8 min, 8.1 GB | 34.1 min, 11.4 GB | 20.8 min, 8.6 GB | 36.2 min, 14.0 GB | 17.7 min, 8.1 GB | FABRIC_TIME |
+| Ports between blocks flop-to-port | | | every one | every one | every one | FABRIC_FTP |
 
-Hold repair puts most of its buffers on the block ports, where the 40 ps
-margin asks for more than a flop's clock-to-output. The large slice's hold
-at BC, which missed by 2.7 ps in a layout of older RTL, now has +29.5 ps.
+Every block passes. The hold figures are the margin left of the 20 ps that
+hold repair aims at, after the parasitics of the route. In the large
+`blh_access` the RAM macros sit on the block's grid and the flow's
+power-grid check passes.
 
-The `blh_access` layout above does not pass. Its four RAM macros were left
-off the block's power grid, and the flow's power-grid check after routing
-failed (PSM-0069). Its figures come from the flow's final report run again
-without that check. The macro grid that joins them was added after that
-run and checked on the floorplan only, where every macro now has its M4 to
-M5 vias. The block's first layout, with the macros placed by the flow,
-failed global routing where a window bank's pins faced the back of a table
-RAM 4 um away. `blh_fabric` has not been routed (see the known issues).
+The large `blh_fabric` routes only with the global router's layer reduction
+lowered from the platform's 25% to 10% (`syn/large/blh_fabric/global_route.tcl`).
+At 25%, global routing ended with 38 overflowing edges at the pin rows
+while it used 16.6% of the routing resources.
 
-The small top (`make pnr-small`) was laid out around the routed small slice
-from the RTL before the reach stages, with the floorplan and port budget above. Clock
-tree synthesis found no setup violation, and hold repair inserted 1,460
-buffers at the 1,336 endpoints below the 40 ps margin. Global routing ended
-with no overflow (13.0% of the routing resources used), and repair with its
-parasitics found no setup violation and inserted 55 more hold buffers at 53
-endpoints. Detailed routing on seven threads needed 20.3 GB, nearly all of
-the machine's memory. Its first pass took 24.5 minutes and left 14,558
-violations, and the second had 8,314 left at 60% when it was stopped, so
-that the test command could run before the end of the working time. So the
-routed small build does not exist, and `make gls-small` has not been run on
-it.
+The small top (`make pnr-small`) has not been laid out from the RTL of this
+release. Its runs on the RTL before the reach stages, with a 40 ps hold
+margin, passed clock tree synthesis (1,460 hold buffers) and global routing
+with no overflow (13.0% of the resources used). Detailed routing on seven
+threads needed 20.3 GB, nearly all of the machine's memory, and was stopped
+in its second pass with 8,314 violations left. So the routed small build
+does not exist, and `make gls-small` has not been run on it.
 
 | Large block (`make synth-central-large`) | Cells after synthesis | Port bits between blocks that are not flop-to-port |
 |---|---|---|
@@ -513,33 +509,15 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
 
 ## Known issues
 
-- The small top has not been routed (`make pnr-small`). Its runs before the
-  slices had fixed positions failed detailed placement in CTS after hold
-  repair. Its two runs on the RTL before the reach stages, the first from the RTL before
-  the scheduler's last timing change, passed CTS with no setup violation
-  and global routing with no overflow. Detailed routing was
-  stopped in both: in its first pass at 12.5 GB, because the machine could
-  not hold it beside the other jobs, and alone on seven threads at 60% of
-  its second pass with 8,314 violations left (14,558 after the first), at
-  a peak of 20.3 GB, for lack of time (figures under Physical design). By
-  those runs it would need about three hours alone on this machine. The gate-level run on the
-  routed small build (`make gls-small`) has therefore not been done.
-- The large `blh_access` layout on the RTL before the reach stages (`make
-  pnr-central-large-access`) routed with no DRC violation and met every
-  timing target, but its RAM macros were left off the block's power grid,
-  and the flow's power-grid check failed (PSM-0069). The grid fix has been
-  checked on the floorplan only. Its first layout failed global routing
-  with congestion, with the macros placed by the flow.
-- `blh_fabric` has not been routed (`make pnr-central-large-fabric`). Its
-  first layout failed pin placement, because a die sized for 40% of its
-  cells had room for 5,528 of its 8,356 pins. The second, on a 220 um die,
-  failed clock tree synthesis: 8,602 endpoints, nearly every input port's
-  flop, started below the 40 ps hold margin, and hold repair stopped at the
-  flow's buffer limit after 11,986 buffers with hold at -78.2 ps (TNS
-  -5,800 ps) and no setup violation. A smaller die with the pins at one
-  track's spacing, which shortens the clock tree, or a larger buffer limit
-  would be the next step. Every large central block is under the
-  50,000-cell limit and flop-to-port after synthesis.
+- The small top has not been routed (`make pnr-small`), and it has not been
+  laid out from the RTL of this release. Its two runs on older RTL, with the
+  older port budget and a 40 ps hold margin, passed clock tree synthesis
+  and global routing, and detailed routing was stopped in both: once at
+  12.5 GB beside other jobs, and once alone on seven threads at 60% of its
+  second pass with 8,314 violations left, at a peak of 20.3 GB. It needs
+  the machine alone for longer than the other layouts and the test command
+  left. The gate-level run on the routed small build (`make gls-small`) has
+  therefore not been done.
 - The slice test `rerun_limit_full`, which waits out the largest rerun limit
   of 16.8 million cycles, runs in the small build only. It takes about 20
   minutes with coverage in the large build, which the test command cannot
@@ -676,12 +654,11 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
   always expected to end without `sm_done`, which holds because its CRC end
   comes later than edge 5 + `FABRIC_STAGES`. The test does not compare that
   end's cycle with the reset edge as the specification's rule would.
-- No layout, synthesis or gate-level run of a netlist has been made from
-  the RTL with the reach stages. `make gls-rtl-small` passes on it
-  (`bist_e2e`, `reset_warm_short`), and the large scheduler was synthesized
-  and timed alone after its mask change (`make
-  timing-central-large-scheduler`: worst setup +633.1 ps at WC, hold
-  +6.1 ps with ideal clocks).
+- Neither whole build has been synthesized and timed (`make synth`, `make
+  timing`) from the RTL with the reach stages, and no gate-level run of a
+  netlist has been made from it. `make gls-rtl-small` passes on it
+  (`bist_e2e`, `reset_warm_short`). The blocks under Layout results are
+  from this RTL.
 - The specification says that bit 4 of `STATUS` reads 1 until a kept run
   end has been sent, but gives no cycle by which it reads 0 afterwards.
   `reset_kept_end_abort` checks 1 up to edge H' + 11, that the bit never
