@@ -252,9 +252,10 @@ small build added DR-22 to DR-26.
        than that less the largest skew between two blocks' trees (10 ps).
        Hold repair adds 20 ps of margin on top (``syn/ports.tcl``).
      - Hold slack at WC and BC of each routed block (``make pnr-report``).
-       Both slices and the four large central blocks meet hold at both
-       corners with this budget. The routed small top, which times the
-       joins with the macros, has not been run.
+       Both slices and the large scheduler, Access and Diag blocks meet
+       hold at both corners with this budget. The large fabric block and
+       the small top, which times the joins with the macros, have not been
+       routed.
    * - DR-19
      - Only ``clk`` was named as the closing clock. A block whose SDC lacks
        ``tck`` builds no TCK tree, and the TAP shift registers and the

@@ -401,34 +401,40 @@ positive figure is met, and TNS is the sum of the negative slacks. Wall
 time and peak memory are the flow's own, on four to six threads with
 another layout or tests running beside most of them.
 
-| Figure | Small slice | Large slice | Large `blh_scheduler` | Large `blh_access` | Large `blh_diag` | Large `blh_fabric` |
-|---|---|---|---|---|---|---|
-| Target | `make pnr-slice-small` | `make pnr-slice-large` | `make pnr-central-large-scheduler` | `make pnr-central-large-access` | `make pnr-central-large-diag` | `make pnr-central-large-fabric` |
-| Cells (macros) | 24,788 (0) | 36,646 (0) | 17,816 (0) | 23,681 (4) | 23,654 (0) | FABRIC_CELLS |
-| Cell area, utilization | 3,489 um2, 43.8% | 5,106 um2, 43.3% | 2,310 um2, 45.4% | 9,335 um2, 29.5% | 3,240 um2, 43.8% | FABRIC_AREA |
-| `clk` setup WNS / TNS, WC | +270.2 / 0 | +103.4 / 0 | +218.4 / 0 | +80.9 / 0 | +567.3 / 0 | FABRIC_SWC |
-| `clk` setup WNS / TNS, BC | +714.0 / 0 | +623.8 / 0 | +838.2 / 0 | +732.3 / 0 | +830.0 / 0 | FABRIC_SBC |
-| `clk` hold WNS / TNS, WC | +25.8 / 0 | +19.3 / 0 | +24.3 / 0 | +15.6 / 0 | +15.5 / 0 | FABRIC_HWC |
-| `clk` hold WNS / TNS, BC | +20.4 / 0 | +15.0 / 0 | +20.5 / 0 | +17.9 / 0 | +13.3 / 0 | FABRIC_HBC |
-| `tck` setup WNS / TNS, WC and BC | no `tck` | no `tck` | no `tck` | +1191.2 / 0, +1438.9 / 0 | no `tck` | no `tck` |
-| `tck` hold WNS / TNS, WC and BC | no `tck` | no `tck` | no `tck` | +68.8 / 0, +30.8 / 0 | no `tck` | no `tck` |
-| Router DRC violations | 0 | 0 | 0 | 0 | 0 | FABRIC_DRC |
-| Unrouted nets | 0 | 0 | 0 | 0 | 0 | FABRIC_UNROUTED |
-| Power grid, worst IR drop WC | connected, 1.9 mV | connected, 0.8 mV | connected, 0.5 mV | connected, 4.9 mV | connected, 0.8 mV | FABRIC_GRID |
-| Power, WC and BC | 6.18 mW, 9.90 mW | 9.07 mW, 14.50 mW | 2.94 mW, 4.69 mW | 20.0 mW, 28.7 mW | 10.9 mW, 17.5 mW | FABRIC_POWER |
-| Hold buffers in CTS, after global routing | 821, 0 | 589, 0 | 981, 0 | 2,037, 529 | 594, 19 | FABRIC_HOLD |
-| Flow wall time, peak memory | 21.8 min, 8.1 GB | 34.1 min, 11.4 GB | 20.8 min, 8.6 GB | 36.2 min, 14.0 GB | 17.7 min, 8.1 GB | FABRIC_TIME |
-| Ports between blocks flop-to-port | | | every one | every one | every one | FABRIC_FTP |
+| Figure | Small slice | Large slice | Large `blh_scheduler` | Large `blh_access` | Large `blh_diag` |
+|---|---|---|---|---|---|
+| Target | `make pnr-slice-small` | `make pnr-slice-large` | `make pnr-central-large-scheduler` | `make pnr-central-large-access` | `make pnr-central-large-diag` |
+| Cells (macros) | 24,788 (0) | 36,646 (0) | 17,816 (0) | 23,681 (4) | 23,654 (0) |
+| Cell area, utilization | 3,489 um2, 43.8% | 5,106 um2, 43.3% | 2,310 um2, 45.4% | 9,335 um2, 29.5% | 3,240 um2, 43.8% |
+| `clk` setup WNS / TNS, WC | +270.2 / 0 | +103.4 / 0 | +218.4 / 0 | +80.9 / 0 | +567.3 / 0 |
+| `clk` setup WNS / TNS, BC | +714.0 / 0 | +623.8 / 0 | +838.2 / 0 | +732.3 / 0 | +830.0 / 0 |
+| `clk` hold WNS / TNS, WC | +25.8 / 0 | +19.3 / 0 | +24.3 / 0 | +15.6 / 0 | +15.5 / 0 |
+| `clk` hold WNS / TNS, BC | +20.4 / 0 | +15.0 / 0 | +20.5 / 0 | +17.9 / 0 | +13.3 / 0 |
+| `tck` setup WNS / TNS, WC and BC | no `tck` | no `tck` | no `tck` | +1191.2 / 0, +1438.9 / 0 | no `tck` |
+| `tck` hold WNS / TNS, WC and BC | no `tck` | no `tck` | no `tck` | +68.8 / 0, +30.8 / 0 | no `tck` |
+| Router DRC violations | 0 | 0 | 0 | 0 | 0 |
+| Unrouted nets | 0 | 0 | 0 | 0 | 0 |
+| Power grid, worst IR drop WC | connected, 1.9 mV | connected, 0.8 mV | connected, 0.5 mV | connected, 4.9 mV | connected, 0.8 mV |
+| Power, WC and BC | 6.18 mW, 9.90 mW | 9.07 mW, 14.50 mW | 2.94 mW, 4.69 mW | 20.0 mW, 28.7 mW | 10.9 mW, 17.5 mW |
+| Hold buffers in CTS, after global routing | 821, 0 | 589, 0 | 981, 0 | 2,037, 529 | 594, 19 |
+| Flow wall time, peak memory | 21.8 min, 8.1 GB | 34.1 min, 11.4 GB | 20.8 min, 8.6 GB | 36.2 min, 14.0 GB | 17.7 min, 8.1 GB |
+| Ports between blocks flop-to-port | | | every one | every one | every one |
 
-Every block passes. The hold figures are the margin left of the 20 ps that
-hold repair aims at, after the parasitics of the route. In the large
-`blh_access` the RAM macros sit on the block's grid and the flow's
+Every block above passes. The hold figures are the margin left of the 20
+ps that hold repair aims at, after the parasitics of the route. In the
+large `blh_access` the RAM macros sit on the block's grid and the flow's
 power-grid check passes.
 
-The large `blh_fabric` routes only with the global router's layer reduction
-lowered from the platform's 25% to 10% (`syn/large/blh_fabric/global_route.tcl`).
-At 25%, global routing ended with 38 overflowing edges at the pin rows
-while it used 16.6% of the routing resources.
+The large `blh_fabric` (`make pnr-central-large-fabric`) has not been
+routed. Its first layout from this RTL passed clock tree synthesis, with
+9,023 hold buffers, and failed global routing with 38 overflowing edges at
+the pin rows while it used 16.6% of the routing resources. With the global
+router's layer reduction lowered from the platform's 25% to 10%
+(`syn/large/blh_fabric/global_route.tcl`), global routing ended with no
+overflow at 13.9%, and repair with its parasitics left +20.7 ps of hold
+against the 20 ps target with 5 more buffers. Detailed routing of its
+57,575 instances then grew past 24 GB in its first pass and was stopped by
+the machine's out-of-memory killer.
 
 The small top (`make pnr-small`) has not been laid out from the RTL of this
 release. Its runs on the RTL before the reach stages, with a 40 ps hold
@@ -518,6 +524,16 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
   the machine alone for longer than the other layouts and the test command
   left. The gate-level run on the routed small build (`make gls-small`) has
   therefore not been done.
+- `blh_fabric` has not been routed (`make pnr-central-large-fabric`). Its
+  detailed routing needs more than the 24 GB of this machine. Its earlier
+  layouts failed pin placement and then hold repair in clock tree synthesis
+  with the older budget. From this RTL, global routing failed with 38
+  overflowing edges, and with the layer reduction at 10% it passed with no
+  overflow and +20.7 ps of hold after repair, before detailed routing was
+  stopped by the out-of-memory killer (figures under Layout results). A
+  smaller die with the pins at a tighter spacing, or a machine with more
+  memory, would be the next step. Every other large central block is laid
+  out and passes.
 - The slice test `rerun_limit_full`, which waits out the largest rerun limit
   of 16.8 million cycles, runs in the small build only. It takes about 20
   minutes with coverage in the large build, which the test command cannot
