@@ -126,24 +126,20 @@ checks. At the end `.ci/run` prints the processor time of all targets in
 minutes and the wall time. Every target ends with a line `N passed, N failed`.
 
 The last whole `.ci/run`, on a fresh clone with an empty HOME and eight
-cores, ended with 196 passed and 1 failed and took 33 minutes 28 seconds of
-wall time and 212.3 minutes of processor time. The failure was mutant row
-M118, which its proof task at three reach stages did not kill. The row now
-runs the two-stage task (`prove_s2`), where it is killed, and that task
-passes unmutated. Those two runs were made alone after it, and the whole
-`.ci/run` was not repeated.
+cores with nothing else running, ended with 198 passed and 0 failed and took
+17 minutes 59 seconds of wall time and 130.6 minutes of processor time.
 
 | Target | Wall time | Processor time |
 |---|---|---|
-| `lint` | 392 s | 0.4 min |
-| `elab` | 1,151 s | 2.5 min |
-| `formal` | 614 s | 16.9 min |
-| `mutants` | 1,080 s | 98.5 min |
-| `test` | 1,946 s | 93.1 min |
-| `coverage` | 36 s | 0.6 min |
+| `lint` | 220 s | 0.3 min |
+| `elab` | 655 s | 1.6 min |
+| `formal` | 324 s | 10.3 min |
+| `mutants` | 623 s | 61.0 min |
+| `test` | 1,033 s | 56.7 min |
+| `coverage` | 21 s | 0.3 min |
 
-Within `make test`, `test-top` took 44.7 processor minutes, `test-slice`
-11.5, `test-slice-units` 8.7, `test-top-stages` 7.3 and `test-sched` 6.0.
+Within `make test`, `test-top` took 26.9 processor minutes, `test-slice`
+6.8, `test-slice-units` 5.5, `test-top-stages` 4.1 and `test-sched` 3.2.
 
 The unit testbenches build at `-O0` (`SIM_OPT`), the slice, the scheduler
 unit test and the top level at `-O1`, and every build goes through ccache,
@@ -261,7 +257,7 @@ processor time of every run and of the whole target.
 
 | Verdict (`make mutants` in the `.ci/run` of this release) | Rows |
 |---|---|
-| Killed | 87 (M118 in a run of its own after the `.ci/run`) |
+| Killed | 87 |
 | Proved equivalent with eqy (M22, M29, M37, M40, M48, M56, M65, M81, M108, M110, M114) or sby (M78) | 12 |
 | Survived, waived (M27, M84) | 2 |
 | Build errors | 0 |
@@ -289,13 +285,13 @@ The figures below are from the `.ci/run` of this release (`make coverage`,
 
 | Figure | Target | Result |
 |---|---|---|
-| Line coverage per RTL unit | 95% | 100% in every unit except `blh_regfile` 86/87, `blh_sched_budget` 44/45, `blh_clk_ctrl` 173/174, `blh_part_seq` 170/171 and `blh_pat_seq` 162/163 |
+| Line coverage per RTL unit | 95% | 100% in every unit except `blh_regfile` 86/87, `blh_sched_budget` 44/45, `blh_clk_ctrl` 173/174 and `blh_pat_seq` 169/170 |
 | FSM states | 100% | 100% in all ten FSMs |
 | FSM arcs | printed | 116 of 124. Unhit are four arcs from the snapshot engine's states back to idle, two of the TAP bridge and two of the scheduler's admission |
-| Expression coverage (unit and slice runs) | printed | lowest `blh_regfile` 75.2%, `blh_fabric_ate` 76.2% and `blh_rr_arb` 85.0%, the rest 88.5% or more |
+| Expression coverage (unit and slice runs) | printed | lowest `blh_regfile` 75.5%, `blh_fabric_ate` 81.5% and `blh_rr_arb` 85.0%, the rest 88.5% or more |
 | Top-level port bits toggling both ways | every bit | 17,578 of 17,578 (large), 1,478 of 1,478 (small) |
 | Functional cover points | every bin | 103 of 103 |
-| Exclusions | each with a reason | 5, of which 4 apply to the merged data of this run |
+| Exclusions | each with a reason | 4, all applying to the merged data of this run |
 
 ## Physical design
 
@@ -538,15 +534,6 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
   of 16.8 million cycles, runs in the small build only. It takes about 20
   minutes with coverage in the large build, which the test command cannot
   afford, and the limit's timer has the same width in both builds.
-- `.ci/run` misses its processor-time budget of 160 minutes and its
-  wall-time budget of 30 minutes on eight cores. Its last whole run took
-  212.3 processor minutes and 33 minutes 28 seconds (figures under
-  Running), against 183.7 minutes and 26 minutes 43 seconds before the
-  reach stages. The growth is the third top-level build with its group
-  (7.3 minutes), the longer top-level runs of the larger round trip, and the
-  three new mutant rows with their unmutated runs (`make mutants` 98.5
-  minutes, `make test` 93.1). On a two-core machine the run would take
-  about 110 minutes, inside the 120-minute stop with little margin.
 - Mutant rows M27 and M84 are waived. M27 is a reset value of 1 on the PRPG's
   stage-1 step flag, which acts only while both registers it joins hold 0.
   M84 resets the slice's run registers to all ones. No test at the top can
