@@ -391,8 +391,9 @@ Set `FLOW_HOME` to the flow's `flow` folder. Results go to `build/pnr/`.
 
 Every figure below was measured by `make pnr-report` on the named layout,
 after detailed routing, with parasitics extracted from the route. Every
-block was laid out from the RTL and port budget of this release, and no
-later commit changes the logic of a laid-out block. Slack is in ps, so a
+block was laid out from the RTL and port budget of this release: the
+scheduler and Diag at commit 2ffdcae, Access at 69fba38 and both slices at
+7afccf3. No later commit changes the logic of a laid-out block. Slack is in ps, so a
 positive figure is met, and TNS is the sum of the negative slacks. Wall
 time and peak memory are the flow's own, on four to six threads with
 another layout or tests running beside most of them.
