@@ -12,6 +12,10 @@ module blh_fabric_tb;
   localparam int unsigned ONE_WAY = FABRIC_PORT_STAGES + FABRIC_STAGES;
   // A slice still sees words for two crossings after its run ends
   localparam int unsigned ATE_STALE_CYCLES = 2 * ONE_WAY + 2;
+  // Testbench bounds on a run's first input word once nothing holds it, and
+  // on a whole paced run
+  localparam int unsigned ATE_START_LIMIT = 4 * FABRIC_ROUND_TRIP;
+  localparam int unsigned ATE_RUN_LIMIT = 20000;
 
   logic clk;
   logic por_n;
@@ -149,10 +153,29 @@ module blh_fabric_tb;
   int ate_discarded[P];
   bit [P-1:0] ate_first_seen;
   logic [NUM_CHANNELS-1:0] ate_first_word[P];
+  int ate_first_in_cycle[P];
+  int ate_run_serial[P];
+  bit [P-1:0] ate_paced;
+  int ate_quota[P];
+  int ate_left_cycles[P][$];
+
+  // Output words still queued or gone less than one crossing ago, by send order
+  typedef struct packed {
+    int slice;
+    int run;
+    int base;
+    int count_log2;
+    int beats_left;
+    int left_cycle;
+  } ate_word_t;
+
+  ate_word_t ate_words[int];
+  int ate_word_next;
 
   // Tester and central models
   logic [7:0] group_sent[G][$];
   logic [7:0] group_expected[G][$];
+  int group_word_id[G][$];
   int group_beats_out[G];
   bit [G-1:0] in_offer_valid;
   bit [G-1:0] in_offer_taken;
@@ -425,6 +448,7 @@ module blh_fabric_tb;
     blh_slice_up_t [P-1:0] up;
     for (int p = 0; p < P; p++) begin
       blh_slice_down_t down;
+      bit shift;
       down  = reach_slice_down[p];
       up[p] = '0;
 
@@ -477,10 +501,12 @@ module blh_fabric_tb;
       if (down.ate_in.valid) begin
         if (!ate_active[p] && ate_idle_cycles[p] > int'(ATE_STALE_CYCLES))
           error($sformatf("slice %0d: ATE word %0d cycles after its run", p, ate_idle_cycles[p]));
+        if (ate_busy[p]) ate_input_hold_check(p);
         if (!ate_active[p]) ate_discarded[p]++;
         else if (!ate_first_seen[p]) begin
           ate_first_seen[p] = 1'b1;
           ate_first_word[p] = down.ate_in.data;
+          ate_first_in_cycle[p] = cycle;
         end
         for (int j = 0; j < (1 << ate_count_log2[p]); j++) begin
           int group;
@@ -496,25 +522,67 @@ module blh_fabric_tb;
         if (ate_buffered[p] > int'(ATE_FIFO_DEPTH))
           error($sformatf("slice %0d: more ATE words than credits", p));
       end
-      if (ate_buffered[p] > 0 && (!ate_active[p] || chance(slice_take_rate))) begin
+
+      // Count output credits. The k-th credit must follow the k-th of the
+      // slice's own words to leave every group by at least one crossing.
+      if (down.ate_out_credit) begin
+        int left_cycle;
+        ate_out_credit[p]++;
+        if (ate_out_credit[p] > int'(ATE_FIFO_DEPTH))
+          error($sformatf("slice %0d: ATE output credit above the limit", p));
+        if (ate_left_cycles[p].size() == 0) begin
+          error($sformatf("slice %0d: ATE output credit while none of its words has left", p));
+        end else begin
+          left_cycle = ate_left_cycles[p].pop_front();
+          if (cycle < left_cycle + int'(ONE_WAY))
+            error($sformatf(
+                  "slice %0d: ATE output credit %0d cycles after its word left, %0d at the least",
+                  p,
+                  cycle - left_cycle,
+                  ONE_WAY
+                  ));
+        end
+      end
+
+      // Take buffered input words. A paced slice shifts only with output room
+      // and sends one output word with every shift, as an unload does.
+      shift = 1'b0;
+      if (ate_buffered[p] > 0) begin
+        if (!ate_active[p]) shift = 1'b1;
+        else if (!ate_paced[p]) shift = chance(slice_take_rate);
+        else
+          shift = ate_out_on && ate_out_credit[p] > 0 && ate_quota[p] > 0 && chance(
+              slice_take_rate
+          );
+      end
+      if (shift) begin
         ate_buffered[p]--;
         up[p].ate_in_credit = 1'b1;
       end
 
       // ATE output words go out with a credit each
-      if (down.ate_out_credit) begin
-        ate_out_credit[p]++;
-        if (ate_out_credit[p] > int'(ATE_FIFO_DEPTH))
-          error($sformatf("slice %0d: ATE output credit above the limit", p));
-      end
-      if (ate_out_on && ate_active[p] && ate_out_credit[p] > 0 && chance(slice_send_rate)) begin
+      if (ate_paced[p] ? (shift && ate_active[p]) :
+          (ate_out_on && ate_active[p] && ate_out_credit[p] > 0 && chance(
+              slice_send_rate
+          ))) begin
         logic [NUM_CHANNELS-1:0] word;
         for (int k = 0; k < NUM_CHANNELS / 8; k++) word[k*8+:8] = 8'($urandom);
         for (int j = 0; j < (1 << ate_count_log2[p]); j++) begin
           group_expected[ate_base[p]+j].push_back(word[j*8+:8]);
+          group_word_id[ate_base[p]+j].push_back(ate_word_next);
         end
+        ate_words[ate_word_next] = '{
+            slice: p,
+            run: ate_run_serial[p],
+            base: ate_base[p],
+            count_log2: ate_count_log2[p],
+            beats_left: 1 << ate_count_log2[p],
+            left_cycle: 0
+        };
+        ate_word_next++;
         ate_out_credit[p]--;
         ate_words_out[p]++;
+        if (ate_paced[p]) ate_quota[p]--;
         up[p].ate_out = '{valid: 1'b1, data: word};
       end
 
@@ -555,12 +623,72 @@ module blh_fabric_tb;
       ate_out_ready[g] <= ready;
       if (ate_out_valid[g] && ready) begin
         group_beats_out[g]++;
-        if (group_expected[g].size() == 0) error($sformatf("group %0d: output beat not sent", g));
-        else if (ate_out_data[g] != group_expected[g].pop_front())
-          error($sformatf("group %0d: output beat wrong", g));
+        if (group_expected[g].size() == 0) begin
+          error($sformatf("group %0d: output beat not sent", g));
+        end else begin
+          if (ate_out_data[g] != group_expected[g].pop_front())
+            error($sformatf("group %0d: output beat wrong", g));
+          ate_beat_left(group_word_id[g].pop_front());
+        end
       end
     end
+    ate_words_prune();
   endtask
+
+  // Count a beat out of its word, and the word out once every group has sent it
+  function automatic void ate_beat_left(input int id);
+    ate_words[id].beats_left--;
+    if (ate_words[id].beats_left == 0) begin
+      ate_words[id].left_cycle = cycle;
+      ate_left_cycles[ate_words[id].slice].push_back(cycle);
+    end
+  endfunction
+
+  // Forget words that left more than one crossing ago
+  function automatic void ate_words_prune();
+    int gone[$];
+    foreach (ate_words[id]) begin
+      if (ate_words[id].beats_left == 0 && cycle >= ate_words[id].left_cycle + int'(ONE_WAY))
+        gone.push_back(id);
+    end
+    foreach (gone[k]) ate_words.delete(gone[k]);
+  endfunction
+
+  // Output words of an earlier run still queued that must leave before this
+  // run takes input. Another partition's run holds it when the groups
+  // overlap, and the slice's own earlier run when it used other groups.
+  function automatic int ate_words_holding(input int p, input bit recent);
+    int count;
+    count = 0;
+    foreach (ate_words[id]) begin
+      ate_word_t word;
+      bit holds;
+      word = ate_words[id];
+      if (word.slice != p) begin
+        holds = word.base < ate_base[p] + (1 << ate_count_log2[p]) &&
+            ate_base[p] < word.base + (1 << word.count_log2);
+      end else begin
+        holds = word.run != ate_run_serial[p] &&
+            (word.base != ate_base[p] || word.count_log2 != ate_count_log2[p]);
+      end
+      if (holds && (word.beats_left != 0 || (recent && cycle < word.left_cycle + int'(ONE_WAY))))
+        count++;
+    end
+    return count;
+  endfunction
+
+  // An input word reaches a running slice only one crossing after the last
+  // word that holds its run has left
+  function automatic void ate_input_hold_check(input int p);
+    int holding;
+    holding = ate_words_holding(p, 1'b1);
+    if (holding != 0)
+      error($sformatf(
+            "slice %0d: input word forwarded while %0d output words of an earlier run held it",
+            p,
+            holding
+            ));
+  endfunction
 
   task automatic step(input int count = 1);
     repeat (count) begin
@@ -591,7 +719,14 @@ module blh_fabric_tb;
     ate_active = '0;
     ate_busy = '0;
     ate_first_seen = '0;
+    ate_paced = '0;
+    ate_words.delete();
+    ate_word_next = 0;
     for (int p = 0; p < P; p++) begin
+      ate_first_in_cycle[p] = -1;
+      ate_run_serial[p] = 0;
+      ate_quota[p] = 0;
+      ate_left_cycles[p].delete();
       record_seq[p] = 0;
       record_expected[p].delete();
       records_sent[p] = 0;
@@ -616,6 +751,7 @@ module blh_fabric_tb;
       group_seq[g] = 0;
       group_sent[g].delete();
       group_expected[g].delete();
+      group_word_id[g].delete();
       group_beats_out[g] = 0;
     end
     table_pending.delete();
@@ -761,8 +897,10 @@ module blh_fabric_tb;
     end
     ate_in_on   = 1;
     ate_busy[p] = 1'b1;
+    ate_run_serial[p]++;
     step(lead_cycles);
     ate_first_seen[p] = 1'b0;
+    ate_first_in_cycle[p] = -1;
     ate_active[p] = 1'b1;
   endtask
 
@@ -975,6 +1113,346 @@ module blh_fabric_tb;
     $display("  %0d errors so far", errors);
   endtask
 
+  // Start a paced run that shifts a given number of words on its groups
+  task automatic ate_paced_begin(input int p, input int base, input int count_log2,
+                                 input logic [1:0] tag, input int words);
+    ate_base[p] = base;
+    ate_count_log2[p] = count_log2;
+    ate_paced[p] = 1'b1;
+    ate_quota[p] = words;
+    ate_run_begin(p, tag, 8);
+  endtask
+
+  // Let a paced run shift until its quota is spent, the tester holding
+  // every output beat, and check that the words wait at the groups
+  task automatic ate_fill_queue(input int p, input int words);
+    int waited;
+    waited = 0;
+    while (ate_quota[p] != 0 && waited < DRAIN_LIMIT) begin
+      step(1);
+      waited++;
+    end
+    step(2 * FABRIC_ROUND_TRIP);
+    if (ate_quota[p] != 0)
+      error($sformatf("slice %0d: shifted %0d of %0d words", p, words - ate_quota[p], words));
+    if (ate_out_credit[p] != int'(ATE_FIFO_DEPTH) - words)
+      error($sformatf(
+            "slice %0d: %0d output credits held with %0d words queued, %0d expected",
+            p,
+            ate_out_credit[p],
+            words,
+            int'(ATE_FIFO_DEPTH) - words
+            ));
+    for (int j = 0; j < (1 << ate_count_log2[p]); j++) begin
+      int group;
+      group = ate_base[p] + j;
+      if (group_expected[group].size() != words)
+        error(
+            $sformatf(
+            "group %0d: %0d beats queued, %0d expected", group, group_expected[group].size(), words
+            ));
+      if (!ate_out_valid[group]) error($sformatf("group %0d: queued words not offered", group));
+    end
+  endtask
+
+  // Wait until a paced run has shifted its quota, every output word has left
+  // and both slices have every credit back. Note when the earlier words
+  // that hold the run are all gone.
+  task automatic ate_paced_finish(input int p, input int other, output int held_until);
+    int waited;
+    bit pending;
+    held_until = -1;
+    waited = 0;
+    do begin
+      if (held_until < 0 && ate_words_holding(p, 1'b0) == 0) held_until = cycle;
+      pending = ate_quota[p] != 0 || ate_out_credit[p] != int'(ATE_FIFO_DEPTH) ||
+          ate_out_credit[other] != int'(ATE_FIFO_DEPTH);
+      for (int g = 0; g < G; g++) pending |= group_expected[g].size() != 0;
+      if (pending) step(1);
+      waited++;
+    end while (pending && waited < ATE_RUN_LIMIT);
+    if (ate_quota[p] != 0)
+      error($sformatf(
+            "slice %0d: run stalled with %0d words left to shift after %0d cycles",
+            p,
+            ate_quota[p],
+            waited
+            ));
+    for (int g = 0; g < G; g++) begin
+      if (group_expected[g].size() != 0)
+        error($sformatf("group %0d: %0d output beats never left", g, group_expected[g].size()));
+    end
+    for (int k = 0; k < 2; k++) begin
+      int slice;
+      slice = (k == 0) ? p : other;
+      if (ate_out_credit[slice] != int'(ATE_FIFO_DEPTH))
+        error($sformatf(
+              "slice %0d: %0d of %0d output credits back, words sent minus credits returned %0d",
+              slice,
+              ate_out_credit[slice],
+              ATE_FIFO_DEPTH,
+              int'(ATE_FIFO_DEPTH) - ate_out_credit[slice]
+              ));
+    end
+  endtask
+
+  // Check that a held run took its first input word soon after the words
+  // holding it had gone
+  task automatic ate_release_check(input int p, input int held_until, input int start_cycle);
+    int from;
+    from = (held_until > start_cycle) ? held_until : start_cycle;
+    if (ate_first_in_cycle[p] < 0) begin
+      error($sformatf("slice %0d: run took no input word", p));
+    end else if (ate_first_in_cycle[p] > from + int'(ATE_START_LIMIT)) begin
+      error($sformatf(
+            "slice %0d: first input word %0d cycles after the run was free to take it, limit %0d",
+            p,
+            ate_first_in_cycle[p] - from,
+            ATE_START_LIMIT
+            ));
+    end
+  endtask
+
+  // A group moves to another partition while an aborted run's output words
+  // are queued on it. The new owner runs either after they have left or at
+  // once, with the tester taking beats slowly.
+  task automatic test_ate_queued_move(input int queued, input bit drain_first);
+    int old_owner;
+    int new_owner;
+    int stale;
+    int held_until;
+    int start_cycle;
+    int beats_before;
+    int words_before;
+    int new_words;
+    string order;
+    old_owner = 3;
+    new_owner = 2;
+    order = drain_first ? "drained before the next run" : "next run started at once";
+    $display("--- ATE group 0 moved with %0d output words of an aborted run queued, %s", queued,
+             order);
+    reset_all();
+    group_silent = '1;
+    ate_out_on = 1;
+    ate_valid_rate = 100;
+    ate_ready_rate = 0;
+    slice_take_rate = 100;
+    beats_before = group_beats_out[0];
+
+    // Fill the queue while the tester holds the output beats
+    access_fabric_ate_owner[0] = '{enable: 1'b1, partition: PART_W'(old_owner)};
+    ate_paced_begin(old_owner, 0, 0, 2'd1, queued);
+    ate_fill_queue(old_owner, queued);
+    ate_first_word_check(old_owner, 2'd1);
+
+    // Abort the run and move the group
+    ate_run_end(old_owner, 10, 1'b0, stale);
+    if (group_expected[0].size() != queued)
+      error(
+          $sformatf(
+          "group 0: %0d of %0d words still queued after the abort", group_expected[0].size(), queued
+          ));
+    access_fabric_ate_owner[0] = '{enable: 1'b1, partition: PART_W'(new_owner)};
+    step(4);
+    $display("  slice %0d aborted with %0d words queued, group 0 now owned by slice %0d",
+             old_owner, group_expected[0].size(), new_owner);
+
+    // Let the old words leave first, if asked
+    if (drain_first) begin
+      int waited;
+      ate_ready_rate = 50;
+      waited = 0;
+      while ((group_expected[0].size() != 0 ||
+              ate_out_credit[old_owner] != int'(ATE_FIFO_DEPTH)) && waited < DRAIN_LIMIT) begin
+        step(1);
+        waited++;
+      end
+      step(2 * FABRIC_ROUND_TRIP);
+      if (group_expected[0].size() != 0)
+        error($sformatf("group 0: %0d old words never left", group_expected[0].size()));
+      if (ate_out_credit[old_owner] != int'(ATE_FIFO_DEPTH))
+        error($sformatf(
+              "slice %0d: %0d of %0d credits back for its old words",
+              old_owner,
+              ate_out_credit[old_owner],
+              ATE_FIFO_DEPTH
+              ));
+      if (ate_out_credit[new_owner] != int'(ATE_FIFO_DEPTH))
+        error($sformatf(
+              "slice %0d: %0d credits after the old words left, %0d expected",
+              new_owner,
+              ate_out_credit[new_owner],
+              ATE_FIFO_DEPTH
+              ));
+      $display("  %0d cycles of draining, %0d old words queued, credits %0d and %0d", waited,
+               group_expected[0].size(), ate_out_credit[old_owner], ate_out_credit[new_owner]);
+    end
+
+    // Run the new owner with the tester taking beats slowly
+    ate_ready_rate = 5;
+    new_words = 3 * ATE_FIFO_DEPTH + 4;
+    words_before = ate_words_out[new_owner];
+    ate_paced_begin(new_owner, 0, 0, 2'd2, new_words);
+    start_cycle = cycle;
+    ate_paced_finish(new_owner, old_owner, held_until);
+    ate_first_word_check(new_owner, 2'd2);
+    ate_release_check(new_owner, held_until, start_cycle);
+    if (ate_words_out[new_owner] - words_before != new_words)
+      error($sformatf(
+            "slice %0d: sent %0d of %0d words",
+            new_owner,
+            ate_words_out[new_owner] - words_before,
+            new_words
+            ));
+    if (group_beats_out[0] - beats_before != queued + new_words)
+      error($sformatf(
+            "group 0: %0d beats left, %0d expected",
+            group_beats_out[0] - beats_before,
+            queued + new_words
+            ));
+    $display("  slice %0d: old words gone after %0d cycles, first input after %0d, %0d words out",
+             new_owner, (held_until > start_cycle) ? held_until - start_cycle : 0,
+             ate_first_in_cycle[new_owner] - start_cycle, ate_words_out[new_owner] - words_before);
+    ate_run_end(new_owner, 10, 1'b0, stale);
+    ate_in_on = 0;
+    ate_out_on = 0;
+    ate_ready_rate = 100;
+    ate_paced = '0;
+    $display("  %0d errors so far", errors);
+  endtask
+
+  // A slice aborted with a full output queue runs again on the same groups.
+  // Its own old words must not hold its input.
+  task automatic test_ate_rerun_same_groups();
+    int slice;
+    int stale;
+    int held_until;
+    int start_cycle;
+    int words;
+    slice = 1;
+    $display("--- ATE run aborted with a full output queue, next run on the same group");
+    reset_all();
+    group_silent = '1;
+    ate_out_on = 1;
+    ate_valid_rate = 100;
+    ate_ready_rate = 0;
+    slice_take_rate = 100;
+    access_fabric_ate_owner[0] = '{enable: 1'b1, partition: PART_W'(slice)};
+
+    // Fill the queue and abort
+    ate_paced_begin(slice, 0, 0, 2'd1, ATE_FIFO_DEPTH);
+    ate_fill_queue(slice, ATE_FIFO_DEPTH);
+    ate_run_end(slice, 10, 1'b0, stale);
+
+    // Rerun while the tester still holds the old words
+    words = 2 * ATE_FIFO_DEPTH + 4;
+    ate_paced_begin(slice, 0, 0, 2'd2, words);
+    start_cycle = cycle;
+    step(ATE_START_LIMIT + 20);
+    ate_release_check(slice, -1, start_cycle);
+    if (ate_out_credit[slice] != 0)
+      error($sformatf(
+            "slice %0d: %0d output credits back with no word gone", slice, ate_out_credit[slice]));
+    $display("  first input word %0d cycles after the start, with %0d old words queued",
+             ate_first_in_cycle[slice] - start_cycle, group_expected[0].size());
+
+    // Take the beats and let the run finish
+    ate_ready_rate = 30;
+    ate_paced_finish(slice, slice, held_until);
+    ate_first_word_check(slice, 2'd2);
+    if (group_beats_out[0] != int'(ATE_FIFO_DEPTH) + words)
+      error(
+          $sformatf(
+          "group 0: %0d beats left, %0d expected", group_beats_out[0], int'(ATE_FIFO_DEPTH) + words
+          ));
+    $display("  %0d words of both runs out, credits %0d of %0d", ate_words_out[slice],
+             ate_out_credit[slice], ATE_FIFO_DEPTH);
+    ate_run_end(slice, 10, 1'b0, stale);
+    ate_in_on = 0;
+    ate_out_on = 0;
+    ate_ready_rate = 100;
+    ate_paced = '0;
+    $display("  %0d errors so far", errors);
+  endtask
+
+  // A slice aborted with a full output queue on group 0 runs next on group 1.
+  // Its old words hold the new run until they leave, and group 0 then serves
+  // another slice.
+  task automatic test_ate_rerun_other_group();
+    int slice;
+    int stale;
+    int held_until;
+    int start_cycle;
+    int words;
+    int words_before;
+    slice = 3;
+    $display("--- ATE run aborted with a full output queue on group 0, next run on group 1");
+    reset_all();
+    group_silent = '1;
+    ate_out_on = 1;
+    ate_valid_rate = 100;
+    ate_ready_rate = 0;
+    slice_take_rate = 100;
+    access_fabric_ate_owner[0] = '{enable: 1'b1, partition: PART_W'(slice)};
+
+    // Fill the queue and abort
+    ate_paced_begin(slice, 0, 0, 2'd1, ATE_FIFO_DEPTH);
+    ate_fill_queue(slice, ATE_FIFO_DEPTH);
+    ate_run_end(slice, 10, 1'b0, stale);
+
+    // Run on group 1 while the tester holds every output beat
+    access_fabric_ate_owner[1] = '{enable: 1'b1, partition: PART_W'(slice)};
+    step(4);
+    words = 2 * ATE_FIFO_DEPTH + 4;
+    words_before = ate_words_out[slice];
+    ate_paced_begin(slice, 1, 0, 2'd2, words);
+    start_cycle = cycle;
+    step(200);
+    if (ate_first_in_cycle[slice] >= 0)
+      error($sformatf(
+            "slice %0d: input word %0d cycles after the start, with %0d old words queued",
+            slice,
+            ate_first_in_cycle[slice] - start_cycle,
+            group_expected[0].size()
+            ));
+
+    // Take beats on every group
+    ate_ready_rate = 30;
+    ate_paced_finish(slice, slice, held_until);
+    ate_first_word_check(slice, 2'd2);
+    ate_release_check(slice, held_until, start_cycle);
+    if (ate_words_out[slice] - words_before != words)
+      error($sformatf(
+            "slice %0d: sent %0d of %0d words on group 1",
+            slice,
+            ate_words_out[slice] - words_before,
+            words
+            ));
+    if (group_beats_out[0] != int'(ATE_FIFO_DEPTH) || group_beats_out[1] != words)
+      error($sformatf(
+            "groups 0 and 1: %0d and %0d beats left, %0d and %0d expected",
+            group_beats_out[0],
+            group_beats_out[1],
+            ATE_FIFO_DEPTH,
+            words
+            ));
+    $display("  old words gone %0d cycles after the start, first input word after %0d",
+             held_until - start_cycle, ate_first_in_cycle[slice] - start_cycle);
+    ate_run_end(slice, 10, 1'b0, stale);
+    ate_paced = '0;
+
+    // Serve another slice on group 0
+    access_fabric_ate_owner[0] = '{enable: 1'b1, partition: PART_W'(5)};
+    step(4);
+    ate_ready_rate  = 70;
+    slice_send_rate = 70;
+    ate_owned_run(5, 0, 0, 2'd3, 300);
+    ate_in_on = 0;
+    ate_out_on = 0;
+    ate_ready_rate = 100;
+    $display("  %0d errors so far", errors);
+  endtask
+
   initial begin
     por_n = 1'b0;
     rst_n = 1'b0;
@@ -990,6 +1468,13 @@ module blh_fabric_tb;
     test_ate_abort();
     if (G >= 4) test_ate_owner_moves();
     else $display("--- ATE owner moves need four groups, the build has %0d", G);
+    test_ate_queued_move(ATE_FIFO_DEPTH, 1'b1);
+    test_ate_queued_move(ATE_FIFO_DEPTH, 1'b0);
+    test_ate_queued_move(ATE_FIFO_DEPTH - 2, 1'b1);
+    test_ate_queued_move(ATE_FIFO_DEPTH / 2, 1'b0);
+    test_ate_rerun_same_groups();
+    if (G >= 2) test_ate_rerun_other_group();
+    else $display("--- ATE run moved to another group needs two groups, the build has %0d", G);
     $display("--- reach stages: %0d slice cycles compared, %0d freeze changes", reach_checks,
              freeze_changes);
     if (reach_checks == 0 || freeze_changes == 0) error("reach stages never compared");
