@@ -30,6 +30,7 @@ module blh_fabric_ate
   logic [NUM_PARTITIONS-1:0][NUM_GROUPS-1:0] slice_named;
   logic [NUM_PARTITIONS-1:0][NUM_GROUPS-1:0] slice_member;
   logic [NUM_PARTITIONS-1:0] slice_claim_ok;
+  logic [NUM_PARTITIONS-1:0] slice_in_blocked;
   logic [NUM_PARTITIONS-1:0] slice_heads_ready;
   logic [NUM_PARTITIONS-1:0] slice_heads_live;
   logic [NUM_PARTITIONS-1:0] slice_in_fire;
@@ -61,6 +62,9 @@ module blh_fabric_ate
   logic [NUM_GROUPS-1:0] out_left_any;
   logic [NUM_PARTITIONS-1:0] slice_out_credit;
   logic [NUM_GROUPS-1:0] out_left_take;
+  logic [NUM_GROUPS-1:0][PART_W-1:0] group_producer_q;
+  logic [NUM_PARTITIONS-1:0][NUM_GROUPS-1:0] slice_out_groups_q;
+  logic [NUM_GROUPS-1:0] group_held;
 
   logic [NUM_GROUPS-1:0][CREDIT_W-1:0] in_count;
   logic [NUM_GROUPS-1:0][CREDIT_W-1:0] out_count;
@@ -119,7 +123,8 @@ module blh_fabric_ate
   always_comb begin
     for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
       slice_in_fire[p] = slice_fabric_status[p].ate_active && slice_claim_ok[p] &&
-          slice_heads_ready[p] && slice_heads_live[p] && (in_credit_q[p] != '0);
+          !slice_in_blocked[p] && slice_heads_ready[p] && slice_heads_live[p] &&
+          (in_credit_q[p] != '0);
       slice_in_word[p] = '0;
       for (int unsigned j = 0; j < NUM_GROUPS; j++) begin
         logic [SPAN_W-1:0] source;
@@ -251,24 +256,67 @@ module blh_fabric_ate
     assign out_left_any[g] = out_left_q[g] != '0;
   end
 
-  // Credit a word once it has left every group of its owner. A group counts
-  // for a slice only while its owner register names that slice, because an
-  // idle slice's status keeps the group range of its last run after some of
-  // those groups have moved to other partitions.
+  // Record the producer of each group's words and the groups of each
+  // producer's last word
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_out_producer
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        group_producer_q[g] <= '0;
+      end else if (out_push[g]) begin
+        group_producer_q[g] <= access_fabric_ate_owner[g].partition;
+      end
+    end
+    assign group_held[g] = (out_count[g] != '0) || out_left_any[g];
+  end
+
+  for (genvar p = 0; p < NUM_PARTITIONS; p++) begin : g_out_groups
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slice_out_groups_q[p] <= '0;
+      end else if (slice_fabric_ate_out[p].valid) begin
+        slice_out_groups_q[p] <= slice_member[p];
+      end
+    end
+  end
+
+  // Credit a word to its producer once it has left every group it went to
   always_comb begin
     for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
-      slice_out_credit[p] = (slice_member[p] != '0) && ((slice_member[p] & ~out_left_any) == '0);
+      logic [NUM_GROUPS-1:0] left_from;
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        left_from[g] = out_left_any[g] && (group_producer_q[g] == PART_W'(p));
+      end
+      slice_out_credit[p] = (slice_out_groups_q[p] != '0) &&
+          ((slice_out_groups_q[p] & ~left_from) == '0);
     end
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       out_left_take[g] = 1'b0;
       for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
-        out_left_take[g] = out_left_take[g] || (slice_member[p][g] && slice_out_credit[p]);
+        out_left_take[g] = out_left_take[g] || (slice_out_groups_q[p][g] && slice_out_credit[p]);
+      end
+    end
+  end
+
+  // Hold a run's input while its groups hold another partition's words, or
+  // while its own partition's words are still out on another group set.
+  // Crediting by producer assumes one producer per group and one group set
+  // per producer, and a run produces no output before its first input word.
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      logic set_moved;
+      set_moved = slice_out_groups_q[p] != slice_owned[p];
+      slice_in_blocked[p] = 1'b0;
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        logic own_words;
+        own_words = group_producer_q[g] == PART_W'(p);
+        slice_in_blocked[p] = slice_in_blocked[p] || (group_held[g] &&
+            ((slice_owned[p][g] && !own_words) || (own_words && set_moved)));
       end
     end
   end
 
   assign fabric_slice_ate_out_credit = slice_out_credit;
 
-  assign unused_counts = ^{out_count, out_push_ready};
+  assign unused_counts = ^out_push_ready;
 
 endmodule
