@@ -6,41 +6,52 @@ module blh_fabric_chk
 #(
     parameter int unsigned CREDIT_W = $clog2(ATE_FIFO_DEPTH + 1)
 ) (
-    input logic                                               clk,
-    input logic                                               rst_n,
-    input blh_slice_up_t   [NUM_PARTITIONS-1:0]               slice_fabric_up,
-    input blh_slice_down_t [NUM_PARTITIONS-1:0]               fabric_slice_down,
-    input blh_slice_up_t   [NUM_PARTITIONS-1:0]               up_q,
-    input logic                                               record_valid,
-    input logic                                               diag_fabric_record_credit,
-    input logic                                               table_req_valid,
-    input logic                                               access_fabric_table_credit,
-    input logic            [NUM_PARTITIONS-1:0]               record_hold_valid,
-    input logic            [        PART_W-1:0]               record_out_partition,
-    input logic            [NUM_PARTITIONS-1:0]               record_flush,
-    input logic            [NUM_PARTITIONS-1:0]               prefetch_pending,
-    input logic            [NUM_PARTITIONS-1:0][CREDIT_W-1:0] ate_in_credit,
-    input logic            [    NUM_GROUPS-1:0][CREDIT_W-1:0] ate_out_left,
-    input logic            [    NUM_GROUPS-1:0]               ate_out_left_take,
-    input blh_ate_owner_t  [    NUM_GROUPS-1:0]               ate_owner,
-    input logic            [NUM_PARTITIONS-1:0]               ate_out_credit,
-    input logic            [    NUM_GROUPS-1:0]               ate_out_push,
-    input logic            [    NUM_GROUPS-1:0]               ate_out_push_ready,
-    input logic            [    NUM_GROUPS-1:0][CREDIT_W-1:0] ate_in_count,
-    input logic            [    NUM_GROUPS-1:0]               ate_in_push,
-    input logic            [    NUM_GROUPS-1:0]               ate_in_pop,
-    input logic            [    NUM_GROUPS-1:0]               ate_in_pop_valid,
-    input logic            [    NUM_GROUPS-1:0]               ate_in_forward_pop,
-    input logic            [    NUM_GROUPS-1:0]               ate_group_run_end,
-    input logic            [    NUM_GROUPS-1:0]               ate_after_run,
-    input logic            [    NUM_GROUPS-1:0]               ate_after_run_end,
-    input logic            [    NUM_GROUPS-1:0][CREDIT_W-1:0] ate_in_drain_left
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input blh_slice_up_t   [NUM_PARTITIONS-1:0]                 slice_fabric_up,
+    input blh_slice_down_t [NUM_PARTITIONS-1:0]                 fabric_slice_down,
+    input blh_slice_up_t   [NUM_PARTITIONS-1:0]                 up_q,
+    input logic                                                 record_valid,
+    input logic                                                 diag_fabric_record_credit,
+    input logic                                                 table_req_valid,
+    input logic                                                 access_fabric_table_credit,
+    input logic            [NUM_PARTITIONS-1:0]                 record_hold_valid,
+    input logic            [        PART_W-1:0]                 record_out_partition,
+    input logic            [NUM_PARTITIONS-1:0]                 record_flush,
+    input logic            [NUM_PARTITIONS-1:0]                 prefetch_pending,
+    input logic            [NUM_PARTITIONS-1:0][  CREDIT_W-1:0] ate_in_credit,
+    input logic            [    NUM_GROUPS-1:0][  CREDIT_W-1:0] ate_out_left,
+    input logic            [    NUM_GROUPS-1:0]                 ate_out_left_take,
+    input blh_ate_owner_t  [    NUM_GROUPS-1:0]                 ate_owner,
+    input logic            [    NUM_GROUPS-1:0]                 ate_out_push,
+    input logic            [    NUM_GROUPS-1:0]                 ate_out_push_ready,
+    input logic            [    NUM_GROUPS-1:0][  CREDIT_W-1:0] ate_out_count,
+    input logic            [    NUM_GROUPS-1:0][    PART_W-1:0] ate_group_producer,
+    input logic            [NUM_PARTITIONS-1:0][NUM_GROUPS-1:0] ate_out_groups,
+    input logic            [    NUM_GROUPS-1:0][  CREDIT_W-1:0] ate_in_count,
+    input logic            [    NUM_GROUPS-1:0]                 ate_in_push,
+    input logic            [    NUM_GROUPS-1:0]                 ate_in_pop,
+    input logic            [    NUM_GROUPS-1:0]                 ate_in_pop_valid,
+    input logic            [    NUM_GROUPS-1:0]                 ate_in_forward_pop,
+    input logic            [    NUM_GROUPS-1:0]                 ate_group_run_end,
+    input logic            [    NUM_GROUPS-1:0]                 ate_after_run,
+    input logic            [    NUM_GROUPS-1:0]                 ate_after_run_end,
+    input logic            [    NUM_GROUPS-1:0][  CREDIT_W-1:0] ate_in_drain_left
 );
 
   localparam int unsigned COUNT_W = 32;
 
+  // Cycles from an output word at the fabric's slice port until its credit
+  // leaves that port, beyond the time the word spends in its output queue
+  localparam int unsigned ATE_OUT_SETTLE = 2 * FABRIC_PORT_STAGES + 1;
+  localparam int unsigned QUIET_W = $clog2(ATE_OUT_SETTLE + 1);
+
   logic reset_active;
   logic record_fire;
+  logic ate_out_empty;
+  logic ate_out_sent_any;
+  logic [QUIET_W-1:0] ate_out_quiet_q;
+  logic [NUM_GROUPS-1:0] ate_group_held;
   logic [COUNT_W-1:0] log_sent_q;
   logic [COUNT_W-1:0] log_credited_q;
   logic [COUNT_W-1:0] table_sent_q;
@@ -71,6 +82,29 @@ module blh_fabric_chk
     end
   end
 
+  // Count quiet cycles of the slices' output words
+  always_comb begin
+    ate_out_empty = 1'b1;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      ate_out_empty = ate_out_empty && (ate_out_count[g] == '0);
+      ate_group_held[g] = (ate_out_count[g] != '0) || (ate_out_left[g] != '0);
+    end
+    ate_out_sent_any = 1'b0;
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      ate_out_sent_any = ate_out_sent_any || slice_fabric_up[p].ate_out.valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ate_out_quiet_q <= '0;
+    end else if (ate_out_sent_any) begin
+      ate_out_quiet_q <= '0;
+    end else if (ate_out_quiet_q != QUIET_W'(ATE_OUT_SETTLE)) begin
+      ate_out_quiet_q <= ate_out_quiet_q + 1'b1;
+    end
+  end
+
   // Never more records or requests outstanding than the receiver holds
   log_credit_bounded :
   assert property (log_sent_q - log_credited_q <= COUNT_W'(LOG_DEPTH));
@@ -86,14 +120,14 @@ module blh_fabric_chk
     ate_out_left_bounded :
     assert property (int'(ate_out_left[g]) <= int'(ATE_FIFO_DEPTH));
 
-    // A group's count drops only for a word that has left it, and only with
-    // a credit to the partition its owner register names
+    // A group's count drops only for a word that has left it
     ate_out_take_has_word :
     assert property (ate_out_left_take[g] |-> ate_out_left[g] != '0);
 
-    ate_out_take_credits_owner :
-    assert property (ate_out_left_take[g] |-> ate_owner[g].enable &&
-        ate_out_credit[ate_owner[g].partition]);
+    // A group never holds words of two producers
+    ate_out_one_producer :
+    assert property (ate_out_push[g] && ate_group_held[g] |->
+        ate_owner[g].partition == ate_group_producer[g]);
 
     // Beats queued at the end of a run's shifts or of its exit are all
     // dropped, one per cycle, and every beat taken during the exit is dropped
@@ -139,10 +173,23 @@ module blh_fabric_chk
     logic [COUNT_W-1:0] ate_out_credited_q;
     logic record_taken;
     int record_inside;
+    logic [NUM_GROUPS-1:0] ate_out_pushed;
+    logic ate_out_own_held;
 
     assign record_taken = record_fire && (record_out_partition == PART_W'(p));
     assign record_inside = int'(record_hold_valid[p]) +
         int'(record_valid && (record_out_partition == PART_W'(p)));
+
+    // Groups that take this slice's output word, and whether any group
+    // still holds an earlier one
+    always_comb begin
+      ate_out_own_held = 1'b0;
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        ate_out_pushed[g] = ate_out_push[g] && (ate_owner[g].partition == PART_W'(p));
+        ate_out_own_held = ate_out_own_held ||
+            (ate_group_held[g] && (ate_group_producer[g] == PART_W'(p)));
+      end
+    end
 
     // Count transfers at both edges of the fabric
     always_ff @(posedge clk or negedge rst_n) begin
@@ -187,6 +234,21 @@ module blh_fabric_chk
     ate_out_outstanding_bounded :
     assert property (ate_out_sent_q - ate_out_credited_q <= COUNT_W'(ATE_FIFO_DEPTH));
 
+    // Every credit is back once the output queues have drained
+    ate_out_credits_return :
+    assert property (ate_out_quiet_q == QUIET_W'(ATE_OUT_SETTLE) && $past(
+        ate_out_empty, FABRIC_PORT_STAGES + 1
+    ) |-> ate_out_sent_q == ate_out_credited_q);
+
+    // Every output word reaches a group, and words still out on other groups
+    // keep a slice on its group set
+    ate_out_word_routed :
+    assert property (up_q[p].ate_out.valid |-> ate_out_pushed != '0);
+
+    ate_out_one_group_set :
+    assert property (up_q[p].ate_out.valid && ate_out_own_held |->
+        ate_out_pushed == ate_out_groups[p]);
+
     // Words reach a slice only while its ATE run is active
     ate_in_only_to_active :
     assert property (fabric_slice_down[p].ate_in.valid |-> $past(
@@ -226,9 +288,11 @@ bind blh_fabric blh_fabric_chk fabric_chk (
     .ate_out_left              (u_ate.out_left_q),
     .ate_out_left_take         (u_ate.out_left_take),
     .ate_owner                 (access_fabric_ate_owner_q),
-    .ate_out_credit            (ate_out_credit),
     .ate_out_push              (u_ate.out_push),
     .ate_out_push_ready        (u_ate.out_push_ready),
+    .ate_out_count             (u_ate.out_count),
+    .ate_group_producer        (u_ate.group_producer_q),
+    .ate_out_groups            (u_ate.slice_out_groups_q),
     .ate_in_count              (u_ate.in_count),
     .ate_in_push               (u_ate.in_push),
     .ate_in_pop                (u_ate.in_pop),
