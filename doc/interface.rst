@@ -370,8 +370,8 @@ sm_fault_valid      out   1        Fault report valid
 sm_fault_ready      in    1        Fault report taken
 sm_fault_partition  out   log2 P   Partition of the report
 sm_fault_code       out   4        Result code of the report
-sm_fault_interval   out   4        Lowest interval of the run's
-                                   failing-interval bitmap, 0 when it is
+sm_fault_interval   out   4        Lowest interval of the bitmap that the
+                                   end leaves in ``RESULT``, 0 when it is
                                    empty
 irq                 out   1        Interrupt, level
 =================== ===== ======== ===========================================
@@ -795,9 +795,10 @@ Every run end gives one ``sm_done`` pulse for its partition with
 ``sm_result``, sets ``IRQ_STATUS.done`` and updates the partition's
 ``RESULT`` register. A read whose first access cycle is the cycle of the
 end's ``sm_done`` or later shows the end in ``RESULT`` and ``IRQ_STATUS``.
-``RESULT`` holds the failing-interval bitmap and diag overflow of the run
-that ended, whatever its result, and 0 in both for an end from the
-scheduler. A run that was admitted (its snapshot was requested) and did not
+``RESULT`` holds the failing-interval bitmap and diag overflow of a run whose
+patterns and reruns have finished, a rerun stopped by ``RERUN_LIMIT``
+included, whatever its result, and 0 in both for every other end.
+A run that was admitted (its snapshot was requested) and did not
 pass also gives one fault report, as does every recovery. A request
 cancelled before admission, or refused for budget before admission, gives
 ``sm_done`` only. Two ends of one partition never share a cycle. The
@@ -1406,13 +1407,15 @@ or both are window writes (see `Partition windows`_). Error is set for the same
 cases that give ``PSLVERR`` on APB, and for any TAP write once the lock is set.
 
 Status reports core in reset from one ``clk`` cycle after the guard freezes
-until the second ``tck`` edge after it unfreezes, and so throughout the
-internal warm reset. An update while it does completes at once with done and
+until the second ``tck`` edge after the guard's first thawed ``clk`` cycle,
+and so throughout the internal warm reset.
+An update while it does completes at once with done and
 error set and busy clear, and has no effect. An update while an access is in
 flight is ignored, also while status reports core in reset. An access that
 the TAP started before it reported core in reset is carried out exactly once.
-If the core granted it before the guard froze, it takes effect then and its
-status is returned after the reset. Otherwise it is carried out after the
+If the core granted it before the guard froze, it takes effect then, and its
+status can show done while the reset still runs.
+Otherwise it is carried out after the
 reset, against the register state that the reset left (a table commit whose
 staged parts the reset cleared is refused with error). The core half of the
 handshake is reset by ``por_n`` only, so a warm reset neither loses nor

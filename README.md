@@ -625,14 +625,13 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
   model's domain loops, also kept the RTL's loops rolled in the same build,
   which put the package's functions under line coverage, so it is not used.
   The model's unrolled loops make most of the top level's generated C++.
-- The specification gives no arrival time for a slice's table prefetch, so
-  the top-level tests check a run's exact load timing only up to the first
-  interval boundary that follows an interval shorter than the prefetch bound
-  that `dr09_boundaries` uses (27 cycles small, 41 large), and after it
-  only that no load starts early. `dr01_top` and `fault_intervals`, whose
-  13-cycle intervals lose 1 to 2 cycles at each boundary since the reach
-  stages, and many short-table runs of the large build are checked that
-  way.
+- The specification gives no load timing at a boundary that follows an
+  interval shorter than the table prefetch's arrival bound (27 cycles small,
+  41 large), so the top-level tests check a run's exact load timing only up
+  to the first such boundary, and after it only that no load starts early.
+  `dr01_top` and `fault_intervals`, whose 13-cycle intervals lose 1 to 2
+  cycles at each boundary, and many short-table runs of the large build are
+  checked that way.
 - A budget hold that comes while a load waits for its record stops the
   record stall count, and with a 1:2 or 1:4 domain the count resumes only
   at the next edge common to every domain, so each such hold can add up to
@@ -646,11 +645,6 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
   group changes owner, or when its partition starts a run on other groups,
   would be credited to the wrong partition or not at all. This follows from
   reading the fabric and has not been shown by a test.
-- The TAP bridge's view of the core follows the guard's freeze by one `clk`
-  cycle at both ends. A `tck` edge that falls in the cycle of the thaw is
-  therefore not counted, and status bit 2 then clears at the third `tck`
-  edge after the thaw rather than the second. The tests start `tck` later
-  than that cycle.
 - No checker asserts that every slice's first status after a warm reset
   reaches Access before the thaw. `reset_warm_faulted` at three reach
   stages and the reset controller's unit test are what show it.
