@@ -640,11 +640,6 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
   the tests (`rerun_limit_exit` and `diag_rerun_limit_exit`), not by a checker
   assertion. A rerun stopped at its limit while `scan_en` is already low in
   a capture window has no test of its own.
-- The fabric credits an ATE output word to the partition that its group's
-  owner register names when the word leaves. A word still queued when its
-  group changes owner, or when its partition starts a run on other groups,
-  would be credited to the wrong partition or not at all. This follows from
-  reading the fabric and has not been shown by a test.
 - No checker asserts that every slice's first status after a warm reset
   reaches Access before the thaw. `reset_warm_faulted` at three reach
   stages and the reset controller's unit test are what show it.
