@@ -103,13 +103,13 @@ their common port lists inside their port declarations.
      - apb, access_snapshot
    * - ``blh_formal_credits.sv``
      - Credit count and the rule to send only with a credit
-     - apb, access_snapshot, fail_log
+     - apb, access_snapshot, fail_log, fabric_ate
    * - ``blh_formal_tracker.sv``
      - One entry followed through a queue, with the count ahead of it
      - fifo, fail_log
    * - ``blh_formal_reset_start.svh``
      - ``rst_n`` low in the first cycle
-     - fifo, rr_arb, sched_budget, fail_log
+     - fifo, rr_arb, sched_budget, fail_log, fabric_ate
    * - ``blh_formal_watched.svh``
      - ``watched`` held for the whole trace
      - rr_arb, access_snapshot
@@ -158,7 +158,10 @@ property was made to count a run started after the end left as a run of its
 own, and passed. Its times below are from that run. The ``tap_bridge``
 status properties were added after the full run, and both of its tasks
 passed again alone (``FORMAL_HARNESS=tap_bridge``), the proof at depth 24 in
-2 s and the cover task with all 4 covers reached in 5 s.
+2 s and the cover task with all 4 covers reached in 5 s. The ``fabric_ate``
+harness was added after the full run, and its four tasks passed in a run of
+``make formal FORMAL_HARNESS=fabric_ate FORMAL_JOBS=2`` that took 69 s of
+wall time.
 
 ================ =========== ===== ====== ========
 Harness          Task        Depth Result Time
@@ -171,6 +174,10 @@ access_snapshot  prove       4     PASS   22 s
 access_snapshot  cover       30    PASS   196 s
 apb              prove       6     PASS   14 s
 apb              cover       30    PASS   21 s
+fabric_ate       prove       2     PASS   1 s
+fabric_ate       prove_large 2     PASS   29 s
+fabric_ate       cover       30    PASS   2 s
+fabric_ate       cover_large 30    PASS   64 s
 fail_log         prove       4     PASS   3 s
 fail_log         cover       40    PASS   3 s
 fifo             prove       3     PASS   1 s
@@ -515,6 +522,16 @@ last run of ``make formal``.
      - ``blh_diag``, large build
      - Proved, k-induction of length 4
      - ``fail_log``
+   * - An ATE output word is pushed only with room, into every group of
+       its slice's range, and leaves from there in order. A slice gets a
+       credit only for its own words once they have left every group they
+       went to, never has more than ``ATE_FIFO_DEPTH`` words outstanding,
+       and has every credit back one cycle after the output groups were
+       empty with no word sent
+     - ``blh_fabric_ate``, formal build (``prove``) and large build with
+       three slices driven (``prove_large``)
+     - Proved, k-induction of length 2
+     - ``fabric_ate``
 
 The snapshot harness stands in for the scheduler. It holds a request until
 Access shows it taken and may keep it for one more cycle, because the
@@ -532,10 +549,44 @@ a word already read to the kept fields leaves them unchanged. The table read cre
 queue, the port register and the credit flop always add up to
 ``TABLE_REQ_DEPTH``.
 
+The ATE harness drives ``blh_fabric_ate`` at its inputs, so the fabric's
+port flops are not in the loop and the harness's slices see each credit in
+the cycle the fabric gives it. The slices are free within these rules:
+
+* ``ATE_OWNER`` of a group changes only in a cycle in which neither the
+  partition it names nor the one it replaces is busy,
+* ``ate_active`` implies ``busy``, the group base and count hold while
+  ``busy`` and change only while idle, and in an ATE run the count is
+  legal for the build and the base aligned to it,
+* a slice sends an output word only while busy, with a credit, and after
+  it has taken an input word since it became busy. A run's words reach the
+  fabric ahead of the status that shows it idle, and its first output word
+  follows a load shift, which takes an input word,
+* a slice returns an input credit only for a word it has received.
+
+The tester's valid, ready and data are free, and so is ``rst_n`` after
+the first cycle. The formal build has one channel group, which shows an
+owner move between two partitions but not a slice whose groups differ from
+those of its queued words. ``blh_fabric_ate`` takes its sizes from the
+build package and has no parameter of its own, so ``prove_large`` reads
+the large build (four groups, ``ATE_FIFO_DEPTH`` of 16) and drives three of
+its slices, holding the other 13 idle. With all 16 slices driven the same
+proof passed once in 421 s, too long for CI. The harness keeps the producer
+of every queued word in a queue of its own per group, and the induction is
+strengthened by tying it to the fabric's producer and group-set registers.
+Each producer's uncredited words are queued on, or have left, every group of
+its set, at most one of them has left all of them, and a slice that has taken
+an input word in its run has its groups to itself. The covers show a slice's
+credits used up, an owner move with words queued followed by the new owner's
+first word on that group, and, in the large build, a run on other groups
+starting while its partition's earlier words were still queued.
+
 The scheduler harness reads the running sums, the hold state and the
 snapshot state through signals of ``blh_scheduler``, and the Access harnesses
 read the APB slave's and the register file's pipeline registers, so a rename
-there needs the same change in the harness. The TAP harness runs the two
+there needs the same change in the harness. The ATE harness likewise reads
+the output queue counts and the producer, group-set and left-word registers
+of ``blh_fabric_ate``. The TAP harness runs the two
 clocks as free inputs through ``dv/formal/tap_bridge/blh_tap_clocks.v``,
 because ``read_slang`` has no global clock.
 
@@ -594,6 +645,13 @@ reset fails them.
        ``bridge_error_held`` and ``bridge_status_core_reset_live``. Because
        ``tck`` may stop over a reset, the checks on ``tck`` that look back
        to an earlier edge start at the second edge after every TCK reset.
+   * - ATE output credits
+     - ``blh_fabric_chk``
+     - ``ate_out_push_fits``, ``ate_out_outstanding_bounded`` and
+       ``ate_out_credits_return``. The checker sees the words and credits
+       at the slice side of the fabric's port flops, so its return window
+       counts the flops both ways and is longer than the harness's one
+       cycle.
    * - Window RAM port
      - ``blh_access_chk``
      - ``window_idle_in_freeze``, ``window_merge_follows_read``,
@@ -611,6 +669,12 @@ Limits
 * The isolation harness's check of snapshot words against the partition
   index has no concurrent twin, because ``blh_slice_chk`` is not bound to the
   index or the registered snapshot word.
+* The ATE harness's checks that a word enters every group of its slice's
+  range, that each output queue matches the harness's own, and that a credit
+  waits until its words have left every group have no concurrent twins.
+  ``blh_fabric_chk`` checks instead that every word reaches a group, that a
+  group never takes a second producer's words while it holds words, and that
+  a slice with words still out sends only to the same group set.
 * ``abort_bound`` copies the slice's reset synchronizers and freeze flop
   instead of instantiating the slice. A change to them in ``blh_slice`` needs
   the same change in that harness. The TAP harness likewise copies the flop
