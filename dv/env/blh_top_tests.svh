@@ -85,6 +85,7 @@ class blh_top_tests;
         if (!handled) dispatch_run_ends(handled);
         if (!handled) dispatch_kept_abort(handled);
         if (!handled) dispatch_ate_owner(handled);
+        if (!handled) dispatch_ate_queued(handled);
         if (!handled) dispatch_tap_reset(handled);
         if (!handled) blh_top_log::error($sformatf("no test named %s", name));
       end
@@ -407,5 +408,6 @@ class blh_top_tests;
   `include "blh_top_tests_run_ends.svh"
   `include "blh_top_tests_kept_abort.svh"
   `include "blh_top_tests_ate_owner.svh"
+  `include "blh_top_tests_ate_queued.svh"
   `include "blh_top_tests_tap_reset.svh"
 endclass

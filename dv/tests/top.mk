@@ -8,7 +8,8 @@ SHELL := /bin/bash
 TOP_TESTS_BIST := bist_e2e bist_wrong_golden bist_x_source dr01_top overhead sample_kyupy
 TOP_TESTS_CLOCK := cov_configs
 TOP_TESTS_DEPTH := depth_bist depth_overhead depth_abort depth_warm_reset depth_por sample_kyupy_depth2
-TOP_TESTS_ATE := ate_run ate_abort ate_groups ate_concurrent ate_random ate_owner_move
+TOP_TESTS_ATE := ate_run ate_abort ate_groups ate_concurrent ate_random ate_owner_move \
+	ate_queued_owner ate_queued_short ate_queued_groups
 TOP_TESTS_DIAG := diag_rerun diag_log_full diag_multi dr09_boundaries diag_rerun_limit_exit \
 	diag_stall_ratio
 TOP_TESTS_RESULTS := result_codes fault_interval_bits fault_intervals run_end_cancels
