@@ -286,8 +286,10 @@ endtask
 
 // A group passes to another partition while the words of its aborted run
 // are still queued. short_words selects an abort with fewer words queued
-// than the output room.
-task ate_queued_case(int unsigned short_words);
+// than the output room. The next owner's run has the given chain length and
+// pattern count of every interval.
+task ate_queued_case(int unsigned short_words, int unsigned next_length,
+                     int unsigned next_patterns[$]);
   blh_top_run producer;
   blh_top_run next;
   bit [7:0] left[$];
@@ -318,8 +320,7 @@ task ate_queued_case(int unsigned short_words);
   // Run the next owner with output taken in 5% of cycles
   blh_top_log::info($sformatf(
                     "step 3: partition %0d on group 0, output taken in 5%% of cycles", other));
-  patterns = '{3, 2};
-  next = queued_make_run(other, 0, 5, 8, patterns);
+  next = queued_make_run(other, 0, next_length, 8, next_patterns);
   queued_program(next, $sformatf("partition %0d", other));
   queued_clear_output();
   env.ate.valid_percent = 100;
@@ -335,12 +336,15 @@ endtask
 
 // The aborted run waits for output room with a full queue
 task ate_queued_owner();
-  ate_queued_case(0);
+  ate_queued_case(0, 5, '{3, 2});
 endtask
 
-// The abort comes with fewer words queued than the output room
+// The abort comes with fewer words queued than the output room. The next
+// owner's run produces more words than the room, so its output room runs out
+// while the tester takes few beats.
 task ate_queued_short();
-  ate_queued_case((GROUPS > 1) ? 8 : 6);
+  if (GROUPS > 1) ate_queued_case(8, 8, '{3, 3});
+  else ate_queued_case(6, 7, '{2, 2});
 endtask
 
 // The aborted partition's next run uses another group while its old words
