@@ -361,6 +361,10 @@ task ate_queued_groups();
   int unsigned other = (GROUPS > 1) ? 5 : 2;
   int unsigned waited = 0;
   int unsigned patterns[$];
+  longint unsigned old_left_at = 0;
+  longint unsigned input_at = 0;
+  longint unsigned shift_at = 0;
+  bit watching = 1;
 
   program_globals();
   ate_owners_clear();
@@ -386,6 +390,19 @@ task ate_queued_groups();
   env.ate.ready_percent = 0;
   ate_start(second, "second run");
 
+  // Note when the last old word leaves, the first input beat is accepted and
+  // the first shift pulse comes
+  if (second_base != 0) begin
+    fork
+      while (watching) begin
+        env.wait_cycles(1);
+        if (old_left_at == 0 && env.ate.out_beats[0].size() >= produced) old_left_at = env.cycle();
+        if (input_at == 0 && env.ate.in_taken[second_base] > 0) input_at = env.cycle();
+        if (shift_at == 0 && env.scoreboard.shift_index[3] > 0) shift_at = env.cycle();
+      end
+    join_none
+  end
+
   // Take output on every group from scan entry, because the second run may
   // take no input until the old words have left
   while (!env.part_vif.scan_en[3] && waited < 4000) begin
@@ -398,6 +415,23 @@ task ate_queued_groups();
       ));
   env.ate.ready_percent = 60;
   queued_finish(second, "second run", (second_base == 0) ? produced : 0, ahead);
+  watching = 0;
+
+  // Check that the second run did not shift while an old word waited. Its
+  // groups may accept input beats earlier, because only a step takes a beat
+  // from the queue, and the steps that fill the generator are not seen at the
+  // ports.
+  if (second_base != 0) begin
+    blh_top_log::info($sformatf(
+                      "second run: last old word left in cycle %0d, first input beat accepted in cycle %0d, first shift pulse in cycle %0d",
+                      old_left_at,
+                      input_at,
+                      shift_at
+                      ));
+    if (old_left_at == 0 || shift_at == 0 || shift_at <= old_left_at) begin
+      blh_top_log::error("second run: first shift pulse not after the last old word left group 0");
+    end
+  end
   if (second_base == 0) left = ahead;
   else left = env.ate.out_beats[0];
   queued_check_left(producer, left, produced, "first run");
