@@ -725,10 +725,11 @@ groups are discarded, so the next run of those groups starts from an empty
 stream. Beats that those groups accept before the run's ``sm_done`` can be
 discarded too, so the tester sends the next run's stream only after that
 ``sm_done``. Output words that an aborted run had produced still leave on its
-output groups. A run takes no input beat while a word of an earlier run has
-not yet left every group it went to, when the earlier run belonged to another
-partition and sent that word to a group the new run owns, or belonged to the
-same partition and used a different set of groups. A pattern takes at least
+output groups. A run's input word steps wait while a word of an earlier run
+has not yet left every group it went to, when the earlier run belonged to
+another partition and sent that word to a group the new run owns, or belonged
+to the same partition and used a different set of groups. The owned groups
+still accept beats into their queues meanwhile. A pattern takes at least
 ``L * S`` cycles, with ``S`` the divider, plus the capture window.
 
 Diagnosis
