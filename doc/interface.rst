@@ -801,19 +801,18 @@ Every run end gives one ``sm_done`` pulse for its partition with
 end's ``sm_done`` or later shows the end in ``RESULT`` and ``IRQ_STATUS``.
 ``RESULT`` holds the failing-interval bitmap and diag overflow of a run whose
 patterns and reruns have finished, a rerun stopped by ``RERUN_LIMIT``
-included, whatever its result, and 0 in both for every other end.
-A run that was admitted (its snapshot was requested) and did not
-pass also gives one fault report, as does every recovery. A request
-cancelled before admission, or refused for budget before admission, gives
-``sm_done`` only. Two ends of one partition never share a cycle. The
-scheduler refuses a request pending behind a run only once the run has
-ended, so the refusal's ``sm_done`` comes after the run's own. The order of
-the run's end and a cancellation of that request is given under `Aborts`_. A
-warm reset clears the scheduler's run state, so a request taken after the
-reset can be refused or cancelled before the end of a run that the guard
-keeps or recovers.
-Each cycle in which ``sm_done[p]`` is high carries one end, so two ends in
-consecutive cycles show as ``sm_done[p]`` high for two cycles.
+included, whatever its result, and 0 in both for every other end. A run that
+was admitted (its snapshot was requested) and did not pass also gives one
+fault report, as does every recovery. A request cancelled before admission, or
+refused for budget before admission, gives ``sm_done`` only. Two ends of one
+partition never share a cycle. The scheduler refuses a request pending behind
+a run only once the run has ended, so the refusal's ``sm_done`` comes after
+the run's own. The order of the run's end and a cancellation of that request
+is given under `Aborts`_. A warm reset clears the scheduler's run state, so a
+request taken after the reset can be refused or cancelled before the end of a
+run that the guard keeps or recovers. Each cycle in which ``sm_done[p]`` is
+high carries one end, so two ends in consecutive cycles show as ``sm_done[p]``
+high for two cycles.
 
 Fault reports
 ~~~~~~~~~~~~~
@@ -1412,18 +1411,16 @@ cases that give ``PSLVERR`` on APB, and for any TAP write once the lock is set.
 
 Status reports core in reset from one ``clk`` cycle after the guard freezes
 until the second ``tck`` edge after the guard's first thawed ``clk`` cycle,
-and so throughout the internal warm reset.
-An update while it does completes at once with done and
-error set and busy clear, and has no effect. An update while an access is in
-flight is ignored, also while status reports core in reset. An access that
-the TAP started before it reported core in reset is carried out exactly once.
-If the core granted it before the guard froze, it takes effect then, and its
-status can show done while the reset still runs.
-Otherwise it is carried out after the
-reset, against the register state that the reset left (a table commit whose
-staged parts the reset cleared is refused with error). The core half of the
-handshake is reset by ``por_n`` only, so a warm reset neither loses nor
-repeats an access that the core has granted.
+and so throughout the internal warm reset. An update while it does completes
+at once with done and error set and busy clear, and has no effect. An update
+while an access is in flight is ignored, also while status reports core in
+reset. An access that the TAP started before it reported core in reset is
+carried out exactly once. If the core granted it before the guard froze, it
+takes effect then, and its status can show done while the reset still runs.
+Otherwise it is carried out after the reset, against the register state that
+the reset left (a table commit whose staged parts the reset cleared is refused
+with error). The core half of the handshake is reset by ``por_n`` only, so a
+warm reset neither loses nor repeats an access that the core has granted.
 
 ``trst_n`` must be released with ``tms`` held high, as IEEE 1149.1
 recommends, so no TAP flop leaves its reset value on the release edge. The
