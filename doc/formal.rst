@@ -647,11 +647,23 @@ reset fails them.
        to an earlier edge start at the second edge after every TCK reset.
    * - ATE output credits
      - ``blh_fabric_chk``
-     - ``ate_out_push_fits``, ``ate_out_outstanding_bounded`` and
-       ``ate_out_credits_return``. The checker sees the words and credits
-       at the slice side of the fabric's port flops, so its return window
-       counts the flops both ways and is longer than the harness's one
-       cycle.
+     - ``ate_out_push_fits``, ``ate_out_push_expected``,
+       ``ate_out_word_pushed``, ``ate_out_queue_matches``,
+       ``ate_out_credit_after_leave``, ``ate_out_outstanding_bounded`` and
+       ``ate_out_credits_return``. The checker keeps its own queue of
+       producer tags per output group, ``ATE_FIFO_DEPTH`` entries deep, and
+       ``ate_out_tags_fit`` checks that it never overflows.
+       ``ate_out_queue_matches`` also compares the queue count and every
+       queued tag with the fabric's producer register, as the harness does
+       to close its induction. The first five see the words and credits
+       where ``blh_fabric_ate`` takes and gives them, behind the fabric's
+       port flops, as the harness does. The last two see them at the slice
+       side of the port flops, so the return window counts the flops both
+       ways and is longer than the harness's one cycle.
+       ``ate_out_one_producer`` and ``ate_out_one_group_set`` check the
+       two rules that the credit rests on: a group takes no second
+       producer's words while it holds words, and a slice with words still
+       out sends only to the same group set.
    * - Window RAM port
      - ``blh_access_chk``
      - ``window_idle_in_freeze``, ``window_merge_follows_read``,
@@ -669,12 +681,6 @@ Limits
 * The isolation harness's check of snapshot words against the partition
   index has no concurrent twin, because ``blh_slice_chk`` is not bound to the
   index or the registered snapshot word.
-* The ATE harness's checks that a word enters every group of its slice's
-  range, that each output queue matches the harness's own, and that a credit
-  waits until its words have left every group have no concurrent twins.
-  ``blh_fabric_chk`` checks instead that every word reaches a group, that a
-  group never takes a second producer's words while it holds words, and that
-  a slice with words still out sends only to the same group set.
 * ``abort_bound`` copies the slice's reset synchronizers and freeze flop
   instead of instantiating the slice. A change to them in ``blh_slice`` needs
   the same change in that harness. The TAP harness likewise copies the flop

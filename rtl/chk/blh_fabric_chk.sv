@@ -20,6 +20,9 @@ module blh_fabric_chk
     input logic            [NUM_PARTITIONS-1:0]                 record_flush,
     input logic            [NUM_PARTITIONS-1:0]                 prefetch_pending,
     input logic            [NUM_PARTITIONS-1:0][  CREDIT_W-1:0] ate_in_credit,
+    input logic            [NUM_PARTITIONS-1:0]                 ate_out_credit,
+    input logic            [    NUM_GROUPS-1:0]                 ate_out_valid,
+    input logic            [    NUM_GROUPS-1:0]                 ate_out_ready,
     input logic            [    NUM_GROUPS-1:0][  CREDIT_W-1:0] ate_out_left,
     input logic            [    NUM_GROUPS-1:0]                 ate_out_left_take,
     input blh_ate_owner_t  [    NUM_GROUPS-1:0]                 ate_owner,
@@ -52,6 +55,15 @@ module blh_fabric_chk
   logic ate_out_sent_any;
   logic [QUIET_W-1:0] ate_out_quiet_q;
   logic [NUM_GROUPS-1:0] ate_group_held;
+  logic [NUM_PARTITIONS-1:0][NUM_GROUPS-1:0] ate_out_range;
+  logic [NUM_PARTITIONS-1:0][NUM_GROUPS-1:0] ate_out_named;
+  logic [NUM_PARTITIONS-1:0] ate_out_range_fits;
+  logic [NUM_GROUPS-1:0] ate_out_expected_push;
+  logic [NUM_GROUPS-1:0] ate_out_pop;
+  logic [NUM_GROUPS-1:0][ATE_FIFO_DEPTH-1:0][PART_W-1:0] ate_out_tags_q;
+  logic [NUM_GROUPS-1:0][CREDIT_W-1:0] ate_out_tag_count_q;
+  logic [NUM_GROUPS-1:0] ate_out_tags_producer;
+  logic [NUM_PARTITIONS-1:0][CREDIT_W-1:0] ate_out_queued_most;
   logic [COUNT_W-1:0] log_sent_q;
   logic [COUNT_W-1:0] log_credited_q;
   logic [COUNT_W-1:0] table_sent_q;
@@ -105,6 +117,82 @@ module blh_fabric_chk
     end
   end
 
+  // Find each slice's group range and the groups its word should enter
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      int base;
+      int width;
+      base = int'(up_q[p].status.ate_group_base);
+      width = 1 << up_q[p].status.ate_group_count_log2;
+      ate_out_range_fits[p] = base + width <= int'(NUM_GROUPS);
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        ate_out_range[p][g] = (int'(g) >= base) && (int'(g) < base + width);
+        ate_out_named[p][g] = ate_owner[g].enable && (ate_owner[g].partition == PART_W'(p));
+      end
+    end
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      ate_out_expected_push[g] = 1'b0;
+      for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+        ate_out_expected_push[g] = ate_out_expected_push[g] ||
+            (up_q[p].ate_out.valid && ate_out_range[p][g] && ate_out_named[p][g]);
+      end
+      ate_out_pop[g] = ate_out_valid[g] && ate_out_ready[g];
+    end
+  end
+
+  // Queue the producer of every word each output group holds
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ate_out_tags_q <= '0;
+      ate_out_tag_count_q <= '0;
+    end else begin
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        logic [CREDIT_W-1:0] tail;
+        tail = ate_out_tag_count_q[g] - CREDIT_W'(ate_out_pop[g]);
+        if (ate_out_pop[g]) begin
+          for (int unsigned i = 0; i + 1 < ATE_FIFO_DEPTH; i++) begin
+            ate_out_tags_q[g][i] <= ate_out_tags_q[g][i+1];
+          end
+        end
+        for (int unsigned i = 0; i < ATE_FIFO_DEPTH; i++) begin
+          if (ate_out_expected_push[g] && (i == int'(tail))) begin
+            ate_out_tags_q[g][i] <= ate_owner[g].partition;
+          end
+        end
+        ate_out_tag_count_q[g] <= tail + CREDIT_W'(ate_out_expected_push[g]);
+      end
+    end
+  end
+
+  // Compare the queued tags with each group's producer, and find the most
+  // words each slice has queued on one group
+  always_comb begin
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      ate_out_tags_producer[g] = 1'b1;
+      for (int unsigned i = 0; i < ATE_FIFO_DEPTH; i++) begin
+        if (i < int'(ate_out_tag_count_q[g])) begin
+          ate_out_tags_producer[g] = ate_out_tags_producer[g] &&
+              (ate_out_tags_q[g][i] == ate_group_producer[g]);
+        end
+      end
+    end
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      ate_out_queued_most[p] = '0;
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        logic [CREDIT_W-1:0] queued;
+        queued = '0;
+        for (int unsigned i = 0; i < ATE_FIFO_DEPTH; i++) begin
+          if ((i < int'(ate_out_tag_count_q[g])) && (ate_out_tags_q[g][i] == PART_W'(p))) begin
+            queued = queued + 1'b1;
+          end
+        end
+        if (queued > ate_out_queued_most[p]) begin
+          ate_out_queued_most[p] = queued;
+        end
+      end
+    end
+  end
+
   // Never more records or requests outstanding than the receiver holds
   log_credit_bounded :
   assert property (log_sent_q - log_credited_q <= COUNT_W'(LOG_DEPTH));
@@ -116,6 +204,19 @@ module blh_fabric_chk
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
     ate_out_push_fits :
     assert property (ate_out_push[g] |-> ate_out_push_ready[g]);
+
+    // Every word enters exactly the groups of its slice's range
+    ate_out_push_expected :
+    assert property (ate_out_push[g] == ate_out_expected_push[g]);
+
+    // Each output queue holds the tagged words, all from its one producer
+    ate_out_tags_fit :
+    assert property (ate_out_expected_push[g] && !ate_out_pop[g] |->
+        int'(ate_out_tag_count_q[g]) < int'(ATE_FIFO_DEPTH));
+
+    ate_out_queue_matches :
+    assert property (ate_out_valid[g] == (ate_out_tag_count_q[g] != '0) &&
+        ate_out_count[g] == ate_out_tag_count_q[g] && ate_out_tags_producer[g]);
 
     ate_out_left_bounded :
     assert property (int'(ate_out_left[g]) <= int'(ATE_FIFO_DEPTH));
@@ -171,6 +272,8 @@ module blh_fabric_chk
     logic [COUNT_W-1:0] ate_in_returned_q;
     logic [COUNT_W-1:0] ate_out_sent_q;
     logic [COUNT_W-1:0] ate_out_credited_q;
+    logic [COUNT_W-1:0] ate_out_arrived_q;
+    logic [COUNT_W-1:0] ate_out_released_q;
     logic record_taken;
     int record_inside;
     logic [NUM_GROUPS-1:0] ate_out_pushed;
@@ -202,6 +305,8 @@ module blh_fabric_chk
         ate_in_returned_q <= '0;
         ate_out_sent_q <= '0;
         ate_out_credited_q <= '0;
+        ate_out_arrived_q <= '0;
+        ate_out_released_q <= '0;
       end else begin
         record_sent_q <= record_sent_q + COUNT_W'(up_q[p].record.valid);
         record_taken_q <= record_taken_q + COUNT_W'(record_taken) + COUNT_W'(record_flush[p]);
@@ -211,6 +316,8 @@ module blh_fabric_chk
         ate_in_returned_q <= ate_in_returned_q + COUNT_W'(slice_fabric_up[p].ate_in_credit);
         ate_out_sent_q <= ate_out_sent_q + COUNT_W'(slice_fabric_up[p].ate_out.valid);
         ate_out_credited_q <= ate_out_credited_q + COUNT_W'(fabric_slice_down[p].ate_out_credit);
+        ate_out_arrived_q <= ate_out_arrived_q + COUNT_W'(up_q[p].ate_out.valid);
+        ate_out_released_q <= ate_out_released_q + COUNT_W'(ate_out_credit[p]);
       end
     end
 
@@ -240,14 +347,21 @@ module blh_fabric_chk
         ate_out_empty, FABRIC_PORT_STAGES + 1
     ) |-> ate_out_sent_q == ate_out_credited_q);
 
-    // Every output word reaches a group, and words still out on other groups
-    // keep a slice on its group set
-    ate_out_word_routed :
-    assert property (up_q[p].ate_out.valid |-> ate_out_pushed != '0);
+    // Every output word enters every group of its slice's range, and words
+    // still out on other groups keep a slice on its group set
+    ate_out_word_pushed :
+    assert property (up_q[p].ate_out.valid |-> ate_out_range_fits[p] &&
+        (ate_out_range[p] & ~ate_out_named[p]) == '0 && ate_out_pushed == ate_out_range[p]);
 
     ate_out_one_group_set :
     assert property (up_q[p].ate_out.valid && ate_out_own_held |->
         ate_out_pushed == ate_out_groups[p]);
+
+    // A credit leaves the channel groups only once no group still queues the
+    // word it stands for. The count is signed, so a credit with no word out
+    // fails as well.
+    ate_out_credit_after_leave :
+    assert property (int'(ate_out_queued_most[p]) <= int'(ate_out_arrived_q - ate_out_released_q));
 
     // Words reach a slice only while its ATE run is active
     ate_in_only_to_active :
@@ -285,6 +399,9 @@ bind blh_fabric blh_fabric_chk fabric_chk (
     .record_flush              (u_record.hold_flush),
     .prefetch_pending          (u_prefetch.pending_q),
     .ate_in_credit             (u_ate.in_credit_q),
+    .ate_out_credit            (ate_out_credit),
+    .ate_out_valid             (ate_out_valid),
+    .ate_out_ready             (ate_out_ready),
     .ate_out_left              (u_ate.out_left_q),
     .ate_out_left_take         (u_ate.out_left_take),
     .ate_owner                 (access_fabric_ate_owner_q),
