@@ -48,6 +48,7 @@ module blh_fabric_chk
   // leaves that port, beyond the time the word spends in its output queue
   localparam int unsigned ATE_OUT_SETTLE = 2 * FABRIC_PORT_STAGES + 1;
   localparam int unsigned QUIET_W = $clog2(ATE_OUT_SETTLE + 1);
+  localparam int unsigned TAG_IDX_W = $clog2(ATE_FIFO_DEPTH);
 
   logic reset_active;
   logic record_fire;
@@ -61,7 +62,10 @@ module blh_fabric_chk
   logic [NUM_GROUPS-1:0] ate_out_expected_push;
   logic [NUM_GROUPS-1:0] ate_out_pop;
   logic [NUM_GROUPS-1:0][ATE_FIFO_DEPTH-1:0][PART_W-1:0] ate_out_tags_q;
+  logic [NUM_GROUPS-1:0][TAG_IDX_W-1:0] ate_out_tag_head_q;
   logic [NUM_GROUPS-1:0][CREDIT_W-1:0] ate_out_tag_count_q;
+  logic [NUM_GROUPS-1:0][PART_W-1:0] ate_out_head_tag;
+  logic [NUM_PARTITIONS-1:0][NUM_GROUPS-1:0][CREDIT_W-1:0] ate_out_queued_q;
   logic [NUM_GROUPS-1:0] ate_out_tags_producer;
   logic [NUM_PARTITIONS-1:0][CREDIT_W-1:0] ate_out_queued_most;
   logic [COUNT_W-1:0] log_sent_q;
@@ -140,26 +144,33 @@ module blh_fabric_chk
     end
   end
 
-  // Queue the producer of every word each output group holds
+  // Queue the producer of every word each output group holds in a ring, and
+  // count each producer's words on each group
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ate_out_tags_q <= '0;
+      ate_out_tag_head_q <= '0;
       ate_out_tag_count_q <= '0;
+      ate_out_queued_q <= '0;
     end else begin
       for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-        logic [CREDIT_W-1:0] tail;
-        tail = ate_out_tag_count_q[g] - CREDIT_W'(ate_out_pop[g]);
+        int unsigned tail;
+        tail = int'(ate_out_tag_head_q[g]) + int'(ate_out_tag_count_q[g]);
+        if (tail >= ATE_FIFO_DEPTH) tail = tail - ATE_FIFO_DEPTH;
+        if (ate_out_expected_push[g]) begin
+          ate_out_tags_q[g][tail] <= ate_owner[g].partition;
+        end
         if (ate_out_pop[g]) begin
-          for (int unsigned i = 0; i + 1 < ATE_FIFO_DEPTH; i++) begin
-            ate_out_tags_q[g][i] <= ate_out_tags_q[g][i+1];
-          end
+          ate_out_tag_head_q[g] <= (int'(ate_out_tag_head_q[g]) + 1 == ATE_FIFO_DEPTH) ?
+              '0 : ate_out_tag_head_q[g] + 1'b1;
         end
-        for (int unsigned i = 0; i < ATE_FIFO_DEPTH; i++) begin
-          if (ate_out_expected_push[g] && (i == int'(tail))) begin
-            ate_out_tags_q[g][i] <= ate_owner[g].partition;
-          end
+        ate_out_tag_count_q[g] <= ate_out_tag_count_q[g] - CREDIT_W'(ate_out_pop[g]) +
+            CREDIT_W'(ate_out_expected_push[g]);
+        for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+          ate_out_queued_q[p][g] <= ate_out_queued_q[p][g] +
+              CREDIT_W'(ate_out_expected_push[g] && (ate_owner[g].partition == PART_W'(p))) -
+              CREDIT_W'(ate_out_pop[g] && (ate_out_head_tag[g] == PART_W'(p)));
         end
-        ate_out_tag_count_q[g] <= tail + CREDIT_W'(ate_out_expected_push[g]);
       end
     end
   end
@@ -168,26 +179,15 @@ module blh_fabric_chk
   // words each slice has queued on one group
   always_comb begin
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-      ate_out_tags_producer[g] = 1'b1;
-      for (int unsigned i = 0; i < ATE_FIFO_DEPTH; i++) begin
-        if (i < int'(ate_out_tag_count_q[g])) begin
-          ate_out_tags_producer[g] = ate_out_tags_producer[g] &&
-              (ate_out_tags_q[g][i] == ate_group_producer[g]);
-        end
-      end
+      ate_out_head_tag[g] = ate_out_tags_q[g][ate_out_tag_head_q[g]];
+      ate_out_tags_producer[g] =
+          ate_out_queued_q[ate_group_producer[g]][g] == ate_out_tag_count_q[g];
     end
     for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
       ate_out_queued_most[p] = '0;
       for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-        logic [CREDIT_W-1:0] queued;
-        queued = '0;
-        for (int unsigned i = 0; i < ATE_FIFO_DEPTH; i++) begin
-          if ((i < int'(ate_out_tag_count_q[g])) && (ate_out_tags_q[g][i] == PART_W'(p))) begin
-            queued = queued + 1'b1;
-          end
-        end
-        if (queued > ate_out_queued_most[p]) begin
-          ate_out_queued_most[p] = queued;
+        if (ate_out_queued_q[p][g] > ate_out_queued_most[p]) begin
+          ate_out_queued_most[p] = ate_out_queued_q[p][g];
         end
       end
     end

@@ -216,6 +216,7 @@ of its covers. The formal build has two partitions of 32 chains of 4 flops
 | Snapshot atomicity | Access, small build | proved, k-induction of length 4 |
 | APB4 rules, no access in reset, one landing per transfer across warm resets | Access with reset control, large build | proved, k-induction of length 6 |
 | One core access per TAP update, core in reset cleared two `tck` edges after the core returns, a refused update's done and error held | TAP bridge with reset control, large build | proved, k-induction of length 24 |
+| ATE output words pushed only with room and in order, each credited to the partition that sent it once it has left every group it went to, every credit back when the queues are empty | fabric ATE routing, formal build and large build with three slices driven | proved, k-induction of length 2 |
 | FIFO order and bounds, round-robin fairness, fail-log order and drop count | `blh_fifo` (16 x 149 bits), `blh_rr_arb` (16), Diag (large build) | proved, k-induction of length 3, 2 and 4 |
 
 ### Mutants
