@@ -424,15 +424,17 @@ large `blh_access` the RAM macros sit on the block's grid and the flow's
 power-grid check passes.
 
 The large `blh_fabric` (`make pnr-central-large-fabric`) has not been
-routed. Its first layout from this RTL passed clock tree synthesis, with
-9,023 hold buffers, and failed global routing with 38 overflowing edges at
-the pin rows while it used 16.6% of the routing resources. With the global
-router's layer reduction lowered from the platform's 25% to 10%
-(`syn/large/blh_fabric/global_route.tcl`), global routing ended with no
-overflow at 13.9%, and repair with its parasitics left +20.7 ps of hold
-against the 20 ps target with 5 more buffers. Detailed routing of its
-57,575 instances then grew past 24 GB in its first pass and was stopped by
-the machine's out-of-memory killer.
+routed. Its layouts were made from the RTL at commit 7afccf3, before ATE
+output credits went back to the partition that produced the word, which
+added two registers per channel group and one per partition. The first
+passed clock tree synthesis, with 9,023 hold buffers, and failed global
+routing with 38 overflowing edges at the pin rows while it used 16.6% of the
+routing resources. With the global router's layer reduction lowered from the
+platform's 25% to 10% (`syn/large/blh_fabric/global_route.tcl`), global
+routing ended with no overflow at 13.9%, and repair with its parasitics left
++20.7 ps of hold against the 20 ps target with 5 more buffers. Detailed
+routing of its 57,575 instances then grew past 24 GB in its first pass and
+was stopped by the machine's out-of-memory killer.
 
 The small top (`make pnr-small`) has not been laid out from the RTL of this
 release. Its runs on the RTL before the reach stages, with a 40 ps hold
@@ -525,13 +527,13 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
 - `blh_fabric` has not been routed (`make pnr-central-large-fabric`). Its
   detailed routing needs more than the 24 GB of this machine. Its earlier
   layouts failed pin placement and then hold repair in clock tree synthesis
-  with the older budget. From this RTL, global routing failed with 38
-  overflowing edges, and with the layer reduction at 10% it passed with no
-  overflow and +20.7 ps of hold after repair, before detailed routing was
-  stopped by the out-of-memory killer (figures under Layout results). A
-  smaller die with the pins at a tighter spacing, or a machine with more
-  memory, would be the next step. Every other large central block is laid
-  out and passes.
+  with the older budget. From the RTL at commit 7afccf3, global routing
+  failed with 38 overflowing edges, and with the layer reduction at 10% it
+  passed with no overflow and +20.7 ps of hold after repair, before detailed
+  routing was stopped by the out-of-memory killer (figures under Layout
+  results). A smaller die with the pins at a tighter spacing, or a machine
+  with more memory, would be the next step. Every other large central block
+  is laid out and passes.
 - The slice test `rerun_limit_full`, which waits out the largest rerun limit
   of 16.8 million cycles, runs in the small build only. It takes about 20
   minutes with coverage in the large build, which the test command cannot
