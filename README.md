@@ -426,15 +426,16 @@ power-grid check passes.
 The large `blh_fabric` (`make pnr-central-large-fabric`) has not been
 routed. Its layouts were made from the RTL at commit 7afccf3, before ATE
 output credits went back to the partition that produced the word, which
-added two registers per channel group and one per partition. The first
-passed clock tree synthesis, with 9,023 hold buffers, and failed global
-routing with 38 overflowing edges at the pin rows while it used 16.6% of the
-routing resources. With the global router's layer reduction lowered from the
-platform's 25% to 10% (`syn/large/blh_fabric/global_route.tcl`), global
-routing ended with no overflow at 13.9%, and repair with its parasitics left
-+20.7 ps of hold against the 20 ps target with 5 more buffers. Detailed
-routing of its 57,575 instances then grew past 24 GB in its first pass and
-was stopped by the machine's out-of-memory killer.
+added a producer register per channel group and a group-set register per
+partition. The first passed clock tree synthesis, with 9,023 hold buffers,
+and failed global routing with 38 overflowing edges at the pin rows while it
+used 16.6% of the routing resources. With the global router's layer
+reduction lowered from the platform's 25% to 10%
+(`syn/large/blh_fabric/global_route.tcl`), global routing ended with no
+overflow at 13.9%, and repair with its parasitics left +20.7 ps of hold
+against the 20 ps target with 5 more buffers. Detailed routing of its 57,575
+instances then grew past 24 GB in its first pass and was stopped by the
+machine's out-of-memory killer.
 
 The small top (`make pnr-small`) has not been laid out from the RTL of this
 release. Its runs on the RTL before the reach stages, with a 40 ps hold
