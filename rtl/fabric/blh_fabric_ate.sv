@@ -63,6 +63,7 @@ module blh_fabric_ate
   logic [NUM_PARTITIONS-1:0] slice_out_credit;
   logic [NUM_GROUPS-1:0] out_left_take;
   logic [NUM_GROUPS-1:0][PART_W-1:0] group_producer_q;
+  logic [NUM_PARTITIONS-1:0][NUM_GROUPS-1:0] slice_produced;
   logic [NUM_PARTITIONS-1:0][NUM_GROUPS-1:0] slice_out_groups_q;
   logic [NUM_GROUPS-1:0] group_held;
 
@@ -279,15 +280,20 @@ module blh_fabric_ate
     end
   end
 
+  // Find the groups whose words each slice produced
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        slice_produced[p][g] = group_producer_q[g] == PART_W'(p);
+      end
+    end
+  end
+
   // Credit a word to its producer once it has left every group it went to
   always_comb begin
     for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
-      logic [NUM_GROUPS-1:0] left_from;
-      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-        left_from[g] = out_left_any[g] && (group_producer_q[g] == PART_W'(p));
-      end
       slice_out_credit[p] = (slice_out_groups_q[p] != '0) &&
-          ((slice_out_groups_q[p] & ~left_from) == '0);
+          ((slice_out_groups_q[p] & ~(out_left_any & slice_produced[p])) == '0);
     end
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       out_left_take[g] = 1'b0;
@@ -305,13 +311,8 @@ module blh_fabric_ate
     for (int unsigned p = 0; p < NUM_PARTITIONS; p++) begin
       logic set_moved;
       set_moved = slice_out_groups_q[p] != slice_owned[p];
-      slice_in_blocked[p] = 1'b0;
-      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-        logic own_words;
-        own_words = group_producer_q[g] == PART_W'(p);
-        slice_in_blocked[p] = slice_in_blocked[p] || (group_held[g] &&
-            ((slice_owned[p][g] && !own_words) || (own_words && set_moved)));
-      end
+      slice_in_blocked[p] = (group_held & slice_owned[p] & ~slice_produced[p]) != '0 ||
+          (set_moved && (group_held & slice_produced[p]) != '0);
     end
   end
 
