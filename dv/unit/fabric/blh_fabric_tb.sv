@@ -1155,6 +1155,22 @@ module blh_fabric_tb;
     end
   endtask
 
+  // Start a paced run on group 0 with the tester holding every output beat,
+  // fill the output queue with the given count of words and abort the run
+  task automatic ate_abort_with_queue(input int p, input int queued);
+    int stale;
+    reset_all();
+    group_silent = '1;
+    ate_out_on = 1;
+    ate_valid_rate = 100;
+    ate_ready_rate = 0;
+    slice_take_rate = 100;
+    access_fabric_ate_owner[0] = '{enable: 1'b1, partition: PART_W'(p)};
+    ate_paced_begin(p, 0, 0, 2'd1, queued);
+    ate_fill_queue(p, queued);
+    ate_run_end(p, 10, 1'b0, stale);
+  endtask
+
   // Wait until a paced run has shifted its quota, every output word has left
   // and both slices have every credit back. Note when the earlier words
   // that hold the run are all gone.
@@ -1231,22 +1247,13 @@ module blh_fabric_tb;
     order = drain_first ? "drained before the next run" : "next run started at once";
     $display("--- ATE group 0 moved with %0d output words of an aborted run queued, %s", queued,
              order);
-    reset_all();
-    group_silent = '1;
-    ate_out_on = 1;
-    ate_valid_rate = 100;
-    ate_ready_rate = 0;
-    slice_take_rate = 100;
-    beats_before = group_beats_out[0];
 
-    // Fill the queue while the tester holds the output beats
-    access_fabric_ate_owner[0] = '{enable: 1'b1, partition: PART_W'(old_owner)};
-    ate_paced_begin(old_owner, 0, 0, 2'd1, queued);
-    ate_fill_queue(old_owner, queued);
+    // Fill the queue while the tester holds the output beats, and abort
+    ate_abort_with_queue(old_owner, queued);
+    beats_before = group_beats_out[0];
     ate_first_word_check(old_owner, 2'd1);
 
-    // Abort the run and move the group
-    ate_run_end(old_owner, 10, 1'b0, stale);
+    // Check the queue and move the group
     if (group_expected[0].size() != queued)
       error(
           $sformatf(
@@ -1331,18 +1338,9 @@ module blh_fabric_tb;
     int words;
     slice = 1;
     $display("--- ATE run aborted with a full output queue, next run on the same group");
-    reset_all();
-    group_silent = '1;
-    ate_out_on = 1;
-    ate_valid_rate = 100;
-    ate_ready_rate = 0;
-    slice_take_rate = 100;
-    access_fabric_ate_owner[0] = '{enable: 1'b1, partition: PART_W'(slice)};
 
     // Fill the queue and abort
-    ate_paced_begin(slice, 0, 0, 2'd1, ATE_FIFO_DEPTH);
-    ate_fill_queue(slice, ATE_FIFO_DEPTH);
-    ate_run_end(slice, 10, 1'b0, stale);
+    ate_abort_with_queue(slice, ATE_FIFO_DEPTH);
 
     // Rerun while the tester still holds the old words
     words = 2 * ATE_FIFO_DEPTH + 4;
@@ -1387,18 +1385,9 @@ module blh_fabric_tb;
     int words_before;
     slice = 3;
     $display("--- ATE run aborted with a full output queue on group 0, next run on group 1");
-    reset_all();
-    group_silent = '1;
-    ate_out_on = 1;
-    ate_valid_rate = 100;
-    ate_ready_rate = 0;
-    slice_take_rate = 100;
-    access_fabric_ate_owner[0] = '{enable: 1'b1, partition: PART_W'(slice)};
 
     // Fill the queue and abort
-    ate_paced_begin(slice, 0, 0, 2'd1, ATE_FIFO_DEPTH);
-    ate_fill_queue(slice, ATE_FIFO_DEPTH);
-    ate_run_end(slice, 10, 1'b0, stale);
+    ate_abort_with_queue(slice, ATE_FIFO_DEPTH);
 
     // Run on group 1 while the tester holds every output beat
     access_fabric_ate_owner[1] = '{enable: 1'b1, partition: PART_W'(slice)};
