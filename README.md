@@ -127,19 +127,19 @@ minutes and the wall time. Every target ends with a line `N passed, N failed`.
 
 The last whole `.ci/run`, on a fresh clone with an empty HOME and eight
 cores with nothing else running, ended with 202 passed and 0 failed and took
-20 minutes 35 seconds of wall time and 140.3 minutes of processor time.
+15 minutes 47 seconds of wall time and 112.7 minutes of processor time.
 
 | Target | Wall time | Processor time |
 |---|---|---|
-| `lint` | 215 s | 0.3 min |
-| `elab` | 677 s | 1.7 min |
-| `formal` | 363 s | 12.1 min |
-| `mutants` | 630 s | 60.7 min |
-| `test` | 1,201 s | 65.0 min |
-| `coverage` | 20 s | 0.3 min |
+| `lint` | 208 s | 0.3 min |
+| `elab` | 564 s | 1.4 min |
+| `formal` | 326 s | 10.6 min |
+| `mutants` | 527 s | 50.3 min |
+| `test` | 916 s | 49.7 min |
+| `coverage` | 17 s | 0.3 min |
 
-Within `make test`, `test-top` took 31.8 processor minutes, `test-slice`
-8.3, `test-slice-units` 5.6, `test-top-stages` 4.9 and `test-sched` 3.3.
+Within `make test`, `test-top` took 24.8 processor minutes, `test-slice`
+6.2, `test-slice-units` 4.4, `test-top-stages` 3.7 and `test-sched` 2.5.
 
 The unit testbenches build at `-O0` (`SIM_OPT`), the slice, the scheduler
 unit test and the top level at `-O1`, and every build goes through ccache,
@@ -289,7 +289,7 @@ The figures below are from the `.ci/run` of this release (`make coverage`,
 | Line coverage per RTL unit | 95% | 100% in every unit except `blh_regfile` 86/87, `blh_sched_budget` 44/45, `blh_clk_ctrl` 173/174 and `blh_pat_seq` 169/170 |
 | FSM states | 100% | 100% in all ten FSMs |
 | FSM arcs | printed | 116 of 124. Unhit are four arcs from the snapshot engine's states back to idle, two of the TAP bridge and two of the scheduler's admission |
-| Expression coverage (unit and slice runs) | printed | lowest `blh_regfile` 75.5%, `blh_rr_arb` 85.0% and `blh_compactor` 88.5%, the rest 89.3% or more |
+| Expression coverage (unit and slice runs) | printed | lowest `blh_regfile` 75.5%, `blh_rr_arb` 85.0% and `blh_compactor` 88.5%, the rest 88.8% or more |
 | Top-level port bits toggling both ways | every bit | 17,578 of 17,578 (large), 1,478 of 1,478 (small) |
 | Functional cover points | every bin | 103 of 103 |
 | Exclusions | each with a reason | 4, all applying to the merged data of this run |
