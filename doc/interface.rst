@@ -802,8 +802,10 @@ end's ``sm_done`` or later shows the end in ``RESULT`` and ``IRQ_STATUS``.
 ``RESULT`` holds the failing-interval bitmap and diag overflow of a run whose
 patterns and reruns had finished, with every signature compared and every
 fail-log record taken by the log or dropped, before an abort reached the
-slice, a rerun stopped by ``RERUN_LIMIT`` included, whatever its result, and 0
-in both for every other end, a recovery's included. A run that
+slice, a rerun stopped by ``RERUN_LIMIT`` included, whatever its result.
+Every end of a recover command repeats those of the faulted run it recovers,
+unless a warm reset came after that run's admission. Every other end, a
+recovery's included, leaves 0 in both. A run that
 was admitted (its snapshot was requested) and did not pass also gives one
 fault report, as does every recovery. A request cancelled before admission, or
 refused for budget before admission, gives ``sm_done`` only. Two ends of one
