@@ -14,7 +14,14 @@ pnr: pnr-small pnr-slice-large $(addprefix pnr-central-large-,$(LARGE_CENTRAL_UN
 pnr-check-flow:
 	@if [[ -z "$(FLOW_HOME)" ]]; then echo "pnr: FLOW_HOME is not set"; exit 1; fi
 
-# Harden one block of one build: $(1) build, $(2) block module.
+# Check one routed block against the sign-off limits, failing on any miss:
+# $(1) report name of the block
+define pnr_check
+	python3 scripts/pnr_report.py --work $(PNR_OUT) --flow-home $(FLOW_HOME) $(1)
+endef
+
+# Harden one block of one build and check it: $(1) build, $(2) block module,
+# $(3) report name.
 # The flow names a block's abstract views after CORNERS, while its parent
 # reads them as _typ, _slow and _fast. Link the names, with the slow view
 # standing in for the typical one, which the parent reads only in synthesis.
@@ -28,22 +35,24 @@ define pnr_block
 	  ln -sf $(2)_WC.lib $(2)_slow.lib && \
 	  ln -sf $(2)_BC.lib $(2)_fast.lib && \
 	  ln -sf $(2)_WC.lib $(2)_typ.lib
+	$(call pnr_check,$(3))
 	@echo "=== pnr $(1) build: $(2) done, results in $(PNR_RESULTS)/blh_lbist_$(1)_$(2)/base"
 endef
 
 pnr-slice-small: pnr-check-flow
-	$(call pnr_block,small,blh_slice)
+	$(call pnr_block,small,blh_slice,slice-small)
 
 pnr-slice-large: pnr-check-flow
-	$(call pnr_block,large,blh_slice)
+	$(call pnr_block,large,blh_slice,slice-large)
 
 $(addprefix pnr-central-large-,$(LARGE_CENTRAL_UNITS)): pnr-central-large-%: pnr-check-flow
-	$(call pnr_block,large,blh_$*)
+	$(call pnr_block,large,blh_$*,central-large-$*)
 
 # Route the small build whole around its four slice macros
 pnr-small: pnr-slice-small
 	@echo "=== pnr small build: blh_lbist"
 	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/small/config.mk finish
+	$(call pnr_check,small)
 	@echo "=== pnr small build: blh_lbist done, results in $(PNR_RESULTS)/blh_lbist_small/base"
 
 # Synthesize the small top around the slice macro, as pnr-small does first
