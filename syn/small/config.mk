@@ -11,6 +11,9 @@ export SDC_FILE = $(BLH_TOP_DIR)/constraints.sdc
 # Slice hardened once and placed at every slice position
 export BLOCKS = blh_slice
 
+# Top grid with the table RAMs' power pins connected
+export PDN_TCL = $(BLH_TOP_DIR)/pdn.tcl
+
 # Floorplan. The core holds two rows of two slices with a 70 um band for the
 # central units between the rows, a 30 um channel between the columns and
 # 10 um to the core edge. Leave 2 um around the core for the M5 and M6 power
