@@ -31,7 +31,7 @@ BLOCKS = {
 
 # Hardened blocks of each assembly, whose abstracts it reads per corner
 ASSEMBLY_BLOCKS = {
-    "small": ("blh_slice", "blh_access", "blh_scheduler", "blh_diag", "blh_fabric"),
+    "small": ("blh_slice",),
 }
 
 # Ports of a large central block that leave the subsystem. They meet the
