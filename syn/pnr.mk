@@ -10,6 +10,7 @@ LARGE_CENTRAL_UNITS := access scheduler diag fabric
   $(addprefix pnr-central-large-,$(LARGE_CENTRAL_UNITS))
 
 pnr: pnr-small pnr-slice-large $(addprefix pnr-central-large-,$(LARGE_CENTRAL_UNITS))
+	$(MAKE) --no-print-directory gls-small
 
 pnr-check-flow:
 	@if [[ -z "$(FLOW_HOME)" ]]; then echo "pnr: FLOW_HOME is not set"; exit 1; fi
