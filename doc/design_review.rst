@@ -189,8 +189,8 @@ small build added DR-22 to DR-26.
        margins at the slice flops and fails with either margin one cycle
        short (``make formal``). The gate-level run of ``reset_warm_short``
        passes on the synthesized small netlist (``make gls-synth-small``)
-       and on the synthesized small top with its routed slice macros, and
-       has not run on the routed small top (``make gls-small``). ``reset_warm_pulses``
+       on the synthesized small top with its routed slice macros, and on
+       the routed small top (``make gls-small``). ``reset_warm_pulses``
        in ``make test-top`` (both builds) gives ``rst_n`` pulses of 1, 2, 3,
        5 and 20 cycles with partitions mid-shift, in a reset wait and in a
        quiesce wait while APB and TAP are busy. It times the thaw by an APB

@@ -154,7 +154,7 @@ so the Verilator runtime compiles once per flag set.
 | `mutants` | The one-line faults of `dv/mutants/mutants.tsv`, each applied to a copy of the repository and run against its test, or proved equivalent where its test column names an `eqy` configuration or an `sby` task. `make mutants` first checks that every row still finds its line, and runs one row per core |
 | `coverage` | Merges the coverage data that `make test` wrote and checks it per RTL unit (`doc/coverage.rst`) |
 | `synth`, `timing` | The OpenROAD flow on ASAP7 up to synthesis, and OpenSTA on the result at the WC and BC corners (not part of the test command) |
-| `pnr-<block>`, `pnr-report`, `gls-small` | The block layouts, their report and the gate-level run of the routed small build (not part of the test command) |
+| `pnr`, `pnr-<block>`, `pnr-report`, `gls-small` | Every block layout with its checks, then the gate-level run of the routed small build, or one of them alone (not part of the test command) |
 
 A single test target runs alone, for example `make test-top TOP_TEST=bist_e2e
 TOP_BUILDS=small` or `make -f dv/slice/slice.mk test-slice SLICE_TEST=ate_run`.
@@ -354,6 +354,9 @@ In the small top the four slice macros sit at fixed positions
 its fabric pins to a 70 um band for the central units between the rows and
 to a 30 um channel between the columns, and its partition pins to the die
 edge, 10 um away. The two table RAMs of Access sit at the ends of the band.
+The platform's top grid joins the macros' M5 power pins to its M6 stripes,
+which reaches the slices but not the RAMs, whose power pins are on M4. The
+top's grid (`syn/small/pdn.tcl`) adds the M4 to M5 connection for them.
 Clock tree synthesis balances the top's tree against each slice's internal
 insertion, which the slice's abstract gives as its clock tree path. The slice
 must declare no local parameter in its body, because the synthesis frontend
@@ -368,14 +371,16 @@ and below the columns, which only M5 crosses. The block's power grid adds a
 macro grid that joins the macros' M4 power pins to its M5 stripes
 (`syn/large/blh_access/pdn.tcl`).
 
-The large `blh_fabric` has 8,356 pins, which need a die perimeter of about
-800 um at the flow's pin spacing, so its die is sized for the pins (220 um
-square) rather than for its cells, which fill 14.7% of it. It is placed
-without the flow's routability mode, which never brought the placement
-overflow below 0.45 in 5,700 iterations.
+The large `blh_fabric` has 8,356 pins, which need about 800 um of die edge
+at the flow's pin spacing, so its die is sized for the pins rather than for
+its cells. It is a 390 by 60 um strip rather than a square, because the
+peak memory of detailed routing follows the die area. It is placed without
+the flow's routability mode, which on the earlier square die never brought
+the placement overflow below 0.45 in 5,700 iterations.
 
 | Target | What it runs |
 |---|---|
+| `make pnr` | Every block below, then `make gls-small`. It fails on the first block that misses a limit |
 | `make pnr-slice-small`, `make pnr-slice-large` | The slice block of one build |
 | `make pnr-central-large-<unit>` | One central unit of the large build (`access`, `scheduler`, `diag`, `fabric`) |
 | `make pnr-small` | The small build top around its slice macros (hardens the slice first) |
@@ -386,18 +391,27 @@ overflow below 0.45 in 5,700 iterations.
 | `make gls-small` | `bist_e2e` and `reset_warm_short` on the routed small netlist in Icarus, from X (`doc/gate_level.rst`) |
 | `make gls-synth-small`, `make gls-rtl-small` | The same gate-level testbench on the synthesized small netlist in Icarus, and on the RTL in Verilator |
 
+Each `pnr-` target ends by running `scripts/pnr_report.py` on its block,
+which fails the target on a negative setup or hold slack of either clock at
+either corner, a router DRC violation, an unrouted net, a power-grid error
+in the flow's final report, or a port between large central blocks that is
+not flop-to-port. For the small top it also checks that each corner read
+its own view of the slice abstract.
+
 Set `FLOW_HOME` to the flow's `flow` folder. Results go to `build/pnr/`.
 
 ### Layout results
 
 Every figure below was measured by `make pnr-report` on the named layout,
 after detailed routing, with parasitics extracted from the route. Every
-block was laid out from the RTL and port budget of this release: the
-scheduler and Diag at commit 2ffdcae, Access at 69fba38 and both slices at
-7afccf3. No later commit changes the logic of a laid-out block. Slack is in ps, so a
-positive figure is met, and TNS is the sum of the negative slacks. Wall
-time and peak memory are the flow's own, on four to six threads with
-another layout or tests running beside most of them.
+block was laid out from the RTL and port budget of this release. The small
+slice, the small top, the scheduler and Diag were laid out with the flow
+settings of commit 584c617, and passed the checks that `make pnr` runs. The large slice (at
+commit 7afccf3) and Access (at 69fba38) were not laid out again, and no
+later commit changes their logic or their flow settings. Slack is in ps, so
+a positive figure is met, and TNS is the sum of the negative slacks. Wall
+time and peak memory are the flow's own, on eight threads with other
+layouts or tests running beside most of them.
 
 | Figure | Small slice | Large slice | Large `blh_scheduler` | Large `blh_access` | Large `blh_diag` |
 |---|---|---|---|---|---|
@@ -415,7 +429,7 @@ another layout or tests running beside most of them.
 | Power grid, worst IR drop WC | connected, 1.9 mV | connected, 0.8 mV | connected, 0.5 mV | connected, 4.9 mV | connected, 0.8 mV |
 | Power, WC and BC | 6.18 mW, 9.90 mW | 9.07 mW, 14.50 mW | 2.94 mW, 4.69 mW | 20.0 mW, 28.7 mW | 10.9 mW, 17.5 mW |
 | Hold buffers in CTS, after global routing | 821, 0 | 589, 0 | 981, 0 | 2,037, 529 | 594, 19 |
-| Flow wall time, peak memory | 21.8 min, 8.1 GB | 34.1 min, 11.4 GB | 20.8 min, 8.6 GB | 36.2 min, 14.0 GB | 17.7 min, 8.1 GB |
+| Flow wall time, peak memory | 31.8 min, 9.3 GB | 34.1 min, 11.4 GB | 54.1 min, 8.9 GB | 36.2 min, 14.0 GB | 46.8 min, 8.6 GB |
 | Ports between blocks flop-to-port | | | every one | every one | every one |
 
 Every block above passes. The hold figures are the margin left of the 20
@@ -423,27 +437,37 @@ ps that hold repair aims at, after the parasitics of the route. In the
 large `blh_access` the RAM macros sit on the block's grid and the flow's
 power-grid check passes.
 
-The large `blh_fabric` (`make pnr-central-large-fabric`) has not been
-routed. Its layouts were made from the RTL at commit 7afccf3, before ATE
-output credits went back to the partition that produced the word, which
-added a producer register per channel group and a group-set register per
-partition. The first passed clock tree synthesis, with 9,023 hold buffers,
-and failed global routing with 38 overflowing edges at the pin rows while it
-used 16.6% of the routing resources. With the global router's layer
-reduction lowered from the platform's 25% to 10%
-(`syn/large/blh_fabric/global_route.tcl`), global routing ended with no
-overflow at 13.9%, and repair with its parasitics left +20.7 ps of hold
-against the 20 ps target with 5 more buffers. Detailed routing of its 57,575
-instances then grew past 24 GB in its first pass and was stopped by the
-machine's out-of-memory killer.
+| Figure | Small top (`make pnr-small`) |
+|---|---|
+| Cells (macros) | 54,939 (4 slices, 2 RAMs) |
+| Cell area with the macros, utilization | 44,814 um2, 69.5% |
+| `clk` setup WNS / TNS, WC and BC | +171.2 / 0, +742.1 / 0 |
+| `clk` hold WNS / TNS, WC and BC | +20.8 / 0, +0.2 / 0 |
+| `tck` setup WNS / TNS, WC and BC | +879.0 / 0, +1284.1 / 0 |
+| `tck` hold WNS / TNS, WC and BC | +65.8 / 0, +28.2 / 0 |
+| Router DRC violations, unrouted nets | 0, 0 |
+| Power grid, worst IR drop WC | connected, 0.8 mV |
+| Power, WC and BC | 16.9 mW, 24.8 mW |
+| Hold buffers in CTS, after global routing | 84, 111 |
+| Flow wall time, peak memory | 87.0 min, 22.2 GB |
+| Abstracts read | the slice's WC view at WC and its BC view at BC |
 
-The small top (`make pnr-small`) has not been laid out from the RTL of this
-release. Its runs on the RTL before the reach stages, with a 40 ps hold
-margin, passed clock tree synthesis (1,460 hold buffers) and global routing
-with no overflow (13.0% of the resources used). Detailed routing on seven
-threads needed 20.3 GB, nearly all of the machine's memory, and was stopped
-in its second pass with 8,314 violations left. So the routed small build
-does not exist, and `make gls-small` has not been run on it.
+The small top passes. Its `clk` hold at BC keeps 0.2 ps of the 20 ps
+repair margin after routing. Its detailed routing needs nearly all of the
+machine's memory, so it must run with no other layout beside it.
+
+The large `blh_fabric` (`make pnr-central-large-fabric`) is not routed. It
+is laid out as a 390 by 60 um strip, so that its 8,356 pins get about 900 um
+of edge on 23,400 um2 (9,312 pin slots). The earlier 220 um square went
+past 24 GB in the first pass of detailed routing, which keeps every worker
+of a batch in memory until the batch ends, so its peak follows the die
+area. At commit 2558b9c the strip passed clock tree synthesis with 7,579
+hold buffers and global routing with no overflow at 28.7% of the routing
+resources, with 147 more hold buffers after it. Detailed routing finished
+its first pass at a peak of 19.5 GB with 31,366 violations, nearly all on
+M2 to M4 (end-of-line keep-out, shorts and spacing), and was stopped in its
+second pass, because the time left could not hold the passes it still
+needed.
 
 | Large block (`make synth-central-large`) | Cells after synthesis | Port bits between blocks that are not flop-to-port |
 |---|---|---|
@@ -499,8 +523,9 @@ fail-log signatures against the reference model, and requires every control
 output to be known from `por_n` release onward (`doc/gate_level.rst`). It
 runs without SDF, with a 10 ps delay on every flop output, so that a flop
 whose clock passes more buffers than its driver's cannot take the driver's
-new value at the same edge. The netlists below are from the RTL before the
-scheduler's last timing change and before the reach stages.
+new value at the same edge. The routed small build is from the RTL of this
+release. The other netlists below are from the RTL before the scheduler's
+last timing change and before the reach stages.
 
 | Netlist | `bist_e2e` | `reset_warm_short` | Measured by |
 |---|---|---|---|
@@ -508,7 +533,7 @@ scheduler's last timing change and before the reach stages.
 | Synthesized small build, 139,906 cells | pass in 317 s, control outputs known in all 1,827 cycles | pass in 253 s, known in all 1,321 cycles | `make synth-small`, `make gls-synth-small` |
 | Small top after synthesis (46,745 cells with its 4 slice and 2 RAM macros), with the routed slice at every slice position | pass in 365 s, known in all 1,827 cycles | pass in 256 s, known in all 1,321 cycles | `make pnr-slice-small`, `make synth-top-small`, `make gls-small` with `GLS_NETLISTS` set to the top's `1_2_yosys.v` and the slice's `6_final.v` |
 | Small top after clock tree synthesis, with the routed slice | pass in 380 s, known in all 1,827 cycles | pass in 259 s, known in all 1,321 cycles | `make gls-small` with `GLS_NETLISTS` set to a netlist written from the top's `4_cts.odb` and the slice's `6_final.v` |
-| Routed small build | not run, the small top is not routed | not run | `make gls-small` |
+| Routed small build (the top's and the slice's `6_final.v`) | pass in 530 s, known in all 1,836 cycles | pass in 690 s, known in all 1,326 cycles | `make pnr-small`, `make gls-small` |
 
 With `+TRACE`, the control-port changes of the tested partition in the
 synthesized small build, the small top after synthesis and the small top
@@ -522,25 +547,17 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
   minutes. Every target grew by about the same factor, the single-threaded
   Yosys run of `elab` included (1.4 against 2.3 minutes), so the machine ran
   slower. A machine of that speed misses the budget.
-- The small top has not been routed (`make pnr-small`), and it has not been
-  laid out from the RTL of this release. Its two runs on older RTL, with the
-  older port budget and a 40 ps hold margin, passed clock tree synthesis
-  and global routing, and detailed routing was stopped in both: once at
-  12.5 GB beside other jobs, and once alone on seven threads at 60% of its
-  second pass with 8,314 violations left, at a peak of 20.3 GB. It needs
-  the machine alone for longer than the other layouts and the test command
-  left. The gate-level run on the routed small build (`make gls-small`) has
-  therefore not been done.
-- `blh_fabric` has not been routed (`make pnr-central-large-fabric`). Its
-  detailed routing needs more than the 24 GB of this machine. Its earlier
-  layouts failed pin placement and then hold repair in clock tree synthesis
-  with the older budget. From the RTL at commit 7afccf3, global routing
-  failed with 38 overflowing edges, and with the layer reduction at 10% it
-  passed with no overflow and +20.7 ps of hold after repair, before detailed
-  routing was stopped by the out-of-memory killer (figures under Layout
-  results). A smaller die with the pins at a tighter spacing, or a machine
-  with more memory, would be the next step. Every other large central block
-  is laid out and passes.
+- `blh_fabric` is not routed, so `make pnr-central-large-fabric` fails,
+  and with it `make pnr`, which runs it last of the blocks before the
+  gate-level run. On its 390 by 60 um strip it passes clock tree synthesis
+  and global routing, and detailed routing fits the machine's memory (19.5
+  GB peak), but its first pass left 31,366 violations and the run was
+  stopped in the second pass for lack of time (figures under Layout
+  results). Whether the router clears them is not known. Every other block
+  of both builds is laid out and passes.
+- `make pnr` was not run whole from one clean clone. Its blocks were laid
+  out one by one, with `make synth` beside them, which passed in 52.5
+  minutes on a loaded machine.
 - The slice test `rerun_limit_full`, which waits out the largest rerun limit
   of 16.8 million cycles, runs in the small build only. It takes about 20
   minutes with coverage in the large build, which the test command cannot
