@@ -60,8 +60,13 @@ def ring_matrix(width, tap_dst, tap_src):
     return GF2(rows)
 
 
+def int_polynomial(value):
+    """GF(2) polynomial whose coefficients are the bits of value."""
+    return galois.Poly([int(bit) for bit in bin(value)[2:]], field=GF2)
+
+
 def misr_polynomial(width, poly):
-    return galois.Poly.Int((1 << width) | poly, field=GF2)
+    return int_polynomial((1 << width) | poly)
 
 
 def characteristic_polynomial(matrix):
@@ -157,8 +162,8 @@ def remainder_signature(vectors, poly, chunk=8192):
     place by a power of x modulo the polynomial, to keep the division short.
     """
     count = len(vectors)
-    x = galois.Poly.Identity(field=GF2)
-    remainder = galois.Poly.Zero(field=GF2)
+    x = galois.Poly([1, 0], field=GF2)
+    remainder = galois.Poly([0], field=GF2)
     for first in range(0, count, chunk):
         last = min(first + chunk, count)
         total = 0
@@ -166,7 +171,7 @@ def remainder_signature(vectors, poly, chunk=8192):
             total ^= vectors[index] << (last - 1 - index)
         if total == 0:
             continue
-        part = galois.Poly.Int(total, field=GF2) % poly
+        part = int_polynomial(total) % poly
         remainder += (part * pow(x, count - last, poly)) % poly
     return int(remainder % poly)
 

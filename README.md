@@ -463,11 +463,12 @@ past 24 GB in the first pass of detailed routing, which keeps every worker
 of a batch in memory until the batch ends, so its peak follows the die
 area. At commit 2558b9c the strip passed clock tree synthesis with 7,579
 hold buffers and global routing with no overflow at 28.7% of the routing
-resources, with 147 more hold buffers after it. Detailed routing finished
-its first pass at a peak of 19.5 GB with 31,366 violations, nearly all on
-M2 to M4 (end-of-line keep-out, shorts and spacing), and was stopped in its
-second pass, because the time left could not hold the passes it still
-needed.
+resources, with 147 more hold buffers after it. Detailed routing fits the
+machine's memory, at a peak of 21.5 GB, so it must run with no other
+layout beside it. Its first pass left 31,366 violations, nearly all on M2
+to M4 (end-of-line keep-out, shorts and spacing), and its second 12,009.
+The run was stopped in its third pass, because the time left could not
+hold the passes it still needed.
 
 | Large block (`make synth-central-large`) | Cells after synthesis | Port bits between blocks that are not flop-to-port |
 |---|---|---|
@@ -550,10 +551,10 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
 - `blh_fabric` is not routed, so `make pnr-central-large-fabric` fails,
   and with it `make pnr`, which runs it last of the blocks before the
   gate-level run. On its 390 by 60 um strip it passes clock tree synthesis
-  and global routing, and detailed routing fits the machine's memory (19.5
-  GB peak), but its first pass left 31,366 violations and the run was
-  stopped in the second pass for lack of time (figures under Layout
-  results). Whether the router clears them is not known. Every other block
+  and global routing, and detailed routing fits the machine's memory (21.5
+  GB peak). Its first two passes left 31,366 and then 12,009 violations,
+  and the run was stopped in the third pass for lack of time (figures
+  under Layout results). Whether the router clears them is not known. Every other block
   of both builds is laid out and passes.
 - `make pnr` was not run whole from one clean clone. Its blocks were laid
   out one by one, with `make synth` beside them, which passed in 52.5
