@@ -127,19 +127,19 @@ minutes and the wall time. Every target ends with a line `N passed, N failed`.
 
 The last whole `.ci/run`, on a fresh clone with an empty HOME and eight
 cores with nothing else running, ended with 202 passed and 0 failed and took
-28 minutes 49 seconds of wall time and 207.3 minutes of processor time.
+21 minutes 13 seconds of wall time and 153.4 minutes of processor time.
 
 | Target | Wall time | Processor time |
 |---|---|---|
-| `lint` | 358 s | 0.4 min |
-| `elab` | 1,036 s | 2.3 min |
-| `formal` | 600 s | 18.4 min |
-| `mutants` | 981 s | 95.6 min |
-| `test` | 1,663 s | 89.5 min |
-| `coverage` | 33 s | 0.5 min |
+| `lint` | 240 s | 0.3 min |
+| `elab` | 777 s | 1.8 min |
+| `formal` | 442 s | 13.6 min |
+| `mutants` | 730 s | 70.8 min |
+| `test` | 1,226 s | 66.1 min |
+| `coverage` | 29 s | 0.5 min |
 
-Within `make test`, `test-top` took 42.9 processor minutes, `test-slice`
-11.4, `test-slice-units` 8.7, `test-top-stages` 7.0 and `test-sched` 5.2.
+Within `make test`, `test-top` took 32.2 processor minutes, `test-slice`
+8.1, `test-slice-units` 6.4, `test-top-stages` 5.1 and `test-sched` 3.7.
 
 The unit testbenches build at `-O0` (`SIM_OPT`), the slice, the scheduler
 unit test and the top level at `-O1`, and every build goes through ccache,
@@ -542,12 +542,6 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
 
 ## Known issues
 
-- The whole `.ci/run` misses its budget of 160 processor minutes, at 207.3
-  minutes, and took 233.0 minutes and 32 minutes 35 seconds of wall time in
-  the run before. An earlier run of the same RTL and tests took 112.7
-  minutes. Every target grew by about the same factor, the single-threaded
-  Yosys run of `elab` included (1.4 against 2.3 minutes), so the machine ran
-  slower. A machine of that speed misses the budget.
 - `blh_fabric` is not routed, so `make pnr-central-large-fabric` fails,
   and with it `make pnr`, which runs it last of the blocks before the
   gate-level run. On its 390 by 60 um strip it passes clock tree synthesis
