@@ -800,9 +800,13 @@ Every run end gives one ``sm_done`` pulse for its partition with
 ``RESULT`` register. A read whose first access cycle is the cycle of the
 end's ``sm_done`` or later shows the end in ``RESULT`` and ``IRQ_STATUS``.
 ``RESULT`` holds the failing-interval bitmap and diag overflow of a run whose
-patterns and reruns had finished, with every signature compared and every
-fail-log record taken by the log or dropped, before an abort reached the
-slice, a rerun stopped by ``RERUN_LIMIT`` included, whatever its result.
+patterns and reruns had finished, with every signature compared and the
+log's answer to every fail-log record back in the slice, or the record
+dropped, before an abort reached the slice, a rerun stopped by
+``RERUN_LIMIT`` included, whatever its result. A run whose last record
+follows its last compare keeps them for an ``sm_abort`` in or after the cycle
+in which the log takes that record, two cycles before ``irq`` rises for it,
+and leaves 0 for an earlier one.
 Every end of a recover command repeats those of the faulted run it recovers,
 unless a warm reset came after that run's admission. Every other end, a
 recovery's included, leaves 0 in both. A run that

@@ -551,8 +551,7 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
   under Layout results). Whether the router clears them is not known. Every other block
   of both builds is laid out and passes.
 - `make pnr` was not run whole from one clean clone. Its blocks were laid
-  out one by one, with `make synth` beside them, which passed in 52.5
-  minutes on a loaded machine.
+  out one by one.
 - The slice test `rerun_limit_full`, which waits out the largest rerun limit
   of 16.8 million cycles, runs in the small build only. It takes about 20
   minutes with coverage in the large build, which the test command cannot
@@ -669,11 +668,11 @@ after clock tree synthesis matched the RTL run cycle for cycle in both tests.
   always expected to end without `sm_done`, which holds because its CRC end
   comes later than edge 5 + `FABRIC_STAGES`. The test does not compare that
   end's cycle with the reset edge as the specification's rule would.
-- Neither whole build has been synthesized and timed (`make synth`, `make
-  timing`) from the RTL with the reach stages, and no gate-level run of a
-  netlist has been made from it. `make gls-rtl-small` passes on it
-  (`bist_e2e`, `reset_warm_short`). The blocks under Layout results are
-  from this RTL.
+- From the RTL of this release, `make synth` passed on both builds, in 52.5
+  minutes on a loaded machine, and `make gls-small` on the routed small
+  build and `make gls-rtl-small` pass. Whole-build timing (`make timing`)
+  was not run on it, so the synthesis and timing figures under Physical
+  design are from the RTL before the reach stages.
 - The specification says that bit 4 of `STATUS` reads 1 until a kept run
   end has been sent, but gives no cycle by which it reads 0 afterwards.
   `reset_kept_end_abort` checks 1 up to edge H' + 11, that the bit never
